@@ -1,0 +1,697 @@
+Butternut-IMC interface specification
+=====================================
+
+Butternut-IMC presents a host-visible memory of up to 256 GB to a CXL transaction layer and
+stores it in up to 64 GB of DRAM behind one DDR5 subchannel controller. Every 4 KB host page
+is a zero page (no storage), a hot page held uncompressed in a 4 KB frame, or a cold page held
+as four LZ4 blocks in one extent. The block moves pages between the tiers on its own. None of
+this is visible at the host port, where the block behaves as a flat memory with the ordering
+rules given below.
+
+The block runs on one clock (``i_clk``, 320 MHz) with one synchronous active-low reset
+(``i_rst_n``). This chapter specifies what is seen at the ports, in DRAM and in the
+registers. It is the reference for the testbench and the reference model.
+
+Ports
+-----
+
+Host port
+~~~~~~~~~
+
+The host port is an AXI4 subordinate with 512-bit data and a 38-bit byte address. The ID
+width is the parameter ``ID_W`` (default 8). The optional AXI4 signals (lock, cache, prot,
+qos, region, user) are not present.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AW
+     - ``i_host_awvalid``, ``o_host_awready``, ``i_host_awid[ID_W-1:0]``,
+       ``i_host_awaddr[37:0]``, ``i_host_awlen[7:0]``, ``i_host_awsize[2:0]``,
+       ``i_host_awburst[1:0]``
+   * - W
+     - ``i_host_wvalid``, ``o_host_wready``, ``i_host_wdata[511:0]``,
+       ``i_host_wstrb[63:0]``, ``i_host_wlast``
+   * - B
+     - ``o_host_bvalid``, ``i_host_bready``, ``o_host_bid[ID_W-1:0]``, ``o_host_bresp[1:0]``
+   * - AR
+     - ``i_host_arvalid``, ``o_host_arready``, ``i_host_arid[ID_W-1:0]``,
+       ``i_host_araddr[37:0]``, ``i_host_arlen[7:0]``, ``i_host_arsize[2:0]``,
+       ``i_host_arburst[1:0]``
+   * - R
+     - ``o_host_rvalid``, ``i_host_rready``, ``o_host_rid[ID_W-1:0]``,
+       ``o_host_rdata[511:0]``, ``o_host_rresp[1:0]``, ``o_host_rlast``
+
+Memory port
+~~~~~~~~~~~
+
+The memory port is an AXI4 manager with 512-bit data, a 36-bit byte address and 6-bit IDs.
+Every burst is INCR with AxSIZE 6 (64 bytes) and starts on a 64-byte boundary. No burst
+crosses a 4 KB boundary. Every outstanding transfer has its own ID, so at most 64 reads and
+64 writes are outstanding and the block never relies on the order in which the memory
+answers. ``o_mem_rready`` and ``o_mem_bready`` are held high except during reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - AW
+     - ``o_mem_awvalid``, ``i_mem_awready``, ``o_mem_awid[5:0]``, ``o_mem_awaddr[35:0]``,
+       ``o_mem_awlen[7:0]``, ``o_mem_awsize[2:0]``, ``o_mem_awburst[1:0]``
+   * - W
+     - ``o_mem_wvalid``, ``i_mem_wready``, ``o_mem_wdata[511:0]``, ``o_mem_wstrb[63:0]``,
+       ``o_mem_wlast``
+   * - B
+     - ``i_mem_bvalid``, ``o_mem_bready``, ``i_mem_bid[5:0]``, ``i_mem_bresp[1:0]``
+   * - AR
+     - ``o_mem_arvalid``, ``i_mem_arready``, ``o_mem_arid[5:0]``, ``o_mem_araddr[35:0]``,
+       ``o_mem_arlen[7:0]``, ``o_mem_arsize[2:0]``, ``o_mem_arburst[1:0]``
+   * - R
+     - ``i_mem_rvalid``, ``o_mem_rready``, ``i_mem_rid[5:0]``, ``i_mem_rdata[511:0]``,
+       ``i_mem_rresp[1:0]``, ``i_mem_rlast``
+
+Register port and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Description
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - APB4 control
+   * - ``i_apb_paddr[11:0]``
+     - byte address of a 32-bit register
+   * - ``i_apb_pwdata[31:0]``, ``i_apb_pstrb[3:0]``
+     - write data and byte strobes
+   * - ``i_apb_pprot[2:0]``
+     - ignored
+   * - ``o_apb_prdata[31:0]``, ``o_apb_pready``, ``o_apb_pslverr``
+     - read data, ready, error
+   * - ``o_irq``
+     - level interrupt, the OR of the enabled bits of ``IRQ_STATUS``
+
+The register port answers with no wait state. An access to an address that is not in the
+register map completes with PSLVERR, reads as zero and has no effect.
+
+Host address space
+------------------
+
+A host address is split into a page number (bits 37:12), a line (bits 11:6) and a byte
+within the line (bits 5:0). The configured host size is ``HOST_PAGES`` pages. Host page
+``p`` is valid when ``p < HOST_PAGES``.
+
+Supported bursts
+~~~~~~~~~~~~~~~~
+
+The block serves INCR and WRAP bursts of full-width beats. A burst never crosses a 4 KB
+boundary, so every request touches exactly one host page. The lines touched by a request
+form its line range. For an INCR burst that is the start line to the start line plus
+AxLEN. For a WRAP burst it is the whole wrap window, aligned to its size.
+
+A request is rejected without any memory access in the following cases. A rejected read
+returns AxLEN+1 beats of zero data with the error response and RLAST on the last beat. The
+W beats of a rejected write are taken and discarded, and its B carries the error. The
+rejection takes effect at acceptance, in acceptance order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition (first that applies)
+     - Response
+     - Error cause
+   * - the block is in the fatal state
+     - SLVERR
+     - ``FATAL_STATE``
+   * - ``CTRL.ENABLE`` is clear
+     - SLVERR
+     - ``DISABLED``
+   * - AxSIZE is not 6, AxBURST is FIXED or reserved, a WRAP length is not 2, 4, 8 or 16
+       beats, or an INCR burst crosses a 4 KB boundary
+     - SLVERR
+     - ``BURST``
+   * - the page is at or beyond ``HOST_PAGES``
+     - DECERR
+     - ``RANGE``
+
+Every rejection is counted and logged with the request address and ID (see Error log).
+
+Acceptance and ordering
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A write is accepted in the cycle in which both its AW handshake and its last W handshake
+have completed. A read is accepted in the cycle of its AR handshake. When a write and a read
+are accepted in one cycle, the write is accepted first. Acceptance order is the order of the
+block. AW may be accepted before its W data, and W data may be accepted before its AW.
+W beats belong to AW requests in AW order.
+
+The ordering contract is:
+
+* Every read returns, for each byte, the data of the latest write to that byte that was
+  accepted before the read, or zero when no such write exists since the last INIT. Byte
+  strobes are honoured, so a write changes only the bytes whose strobe is set.
+* A write with an OKAY response has taken effect in acceptance order for every later read,
+  whatever tier or migration the page is in.
+* A write or read that completes with an error response has no effect on memory. A read
+  with an error response returns zero data.
+* R responses of one ID are returned in the order in which the reads were accepted, and B
+  responses of one ID in the order in which the writes were accepted. Responses of
+  different IDs may be returned in any order. The beats of one R burst are never
+  interleaved with another burst.
+* Reads and writes with the same ID are not ordered against each other at the response
+  channels. Their data is ordered by acceptance as above.
+
+The block stalls AR, AW and W when it has no tag, read buffer space or write buffer space
+left. It holds at most 64 reads and 64 writes. The read buffer holds 128 beats, reserved at
+acceptance, and the write buffer 128 beats, so the sum of AxLEN+1 of the accepted and
+unanswered reads (and likewise writes) never exceeds 128. A write burst longer than the
+free write buffer space waits with WREADY low until space is released. Rejected requests
+use a tag but no buffer space.
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Read
+     - Write
+   * - zero page
+     - OKAY, zero data, no memory access
+     - the page is given a frame (zero-page fill), then written; OKAY
+   * - hot page
+     - OKAY with the frame data
+     - OKAY after the memory has acknowledged the write
+   * - cold page
+     - OKAY with the decompressed data
+     - the page is promoted to a frame, then written; OKAY
+   * - metadata entry fails validation
+     - SLVERR, cause ``META``
+     - SLVERR, cause ``META``
+   * - memory error (RRESP or BRESP not OKAY) on the host data
+     - SLVERR on the beats concerned, cause ``HOST_MEM``
+     - SLVERR, cause ``HOST_MEM``
+   * - metadata fill error (RRESP not OKAY on the metadata line)
+     - SLVERR, cause ``META_FILL``; the entry is not cached and a later access retries
+     - SLVERR, cause ``META_FILL``
+   * - a compressed block that the burst covers fails stream validation
+     - SLVERR on every beat, cause ``STREAM``, whatever the timing of the decode
+     - the promotion aborts, so the write gets SLVERR with cause ``STREAM``
+   * - a write needs a frame and none can be allocated
+     - not applicable
+     - SLVERR, cause ``ALLOC``, and ``IRQ_STATUS.ALLOC_FAIL`` is set
+   * - a migration that the write waits on is aborted by an error
+     - not applicable
+     - SLVERR with the migration's cause, never retried
+   * - the block is in the fatal state
+     - SLVERR, cause ``FATAL_STATE``
+     - SLVERR, cause ``FATAL_STATE``
+
+A write whose memory write completes with BRESP not OKAY may have changed the addressed
+bytes in DRAM. The reference model treats the bytes written by a write that got SLVERR
+because of a memory error as unknown until they are written again.
+
+DRAM layout
+-----------
+
+Software places the regions in DRAM before it starts INIT. Every location in DRAM is held
+as a 27-bit pointer in units of 512 bytes (byte address = pointer x 512). ``DRAM_PAGES``
+gives the DRAM size in 4 KB pages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Placement
+     - Contents
+   * - metadata
+     - ``META_BASE``, 16 bytes per host page
+     - the entry of host page ``p`` at byte ``META_BASE x 512 + 16 p``
+   * - frame pool
+     - ``POOL_BASE(0)``, ``POOL_COUNT(0)`` frames of 4 KB
+     - hot pages; ``POOL_BASE(0)`` must be a multiple of 8 (4 KB aligned)
+   * - extent pools 1 to 5
+     - ``POOL_BASE(c)``, ``POOL_COUNT(c)`` extents
+     - cold pages in extents of 512 B, 1 KB, 1.5 KB, 2 KB and 3 KB
+   * - free stacks 0 to 5
+     - ``STACK_BASE(c)``, 4 bytes per item of pool ``c``
+     - the free list of pool ``c``
+
+Item ``k`` of pool ``c`` is at pointer ``POOL_BASE(c) + k x U(c)``, where ``U(c)`` is 8, 1,
+2, 3, 4 and 6 units for pools 0 to 5. Overlapping regions are a software error that the
+block does not detect.
+
+Free stacks
+~~~~~~~~~~~
+
+Each pool has a free stack in DRAM and a small cache of pointers on chip. After FLUSH with
+the block idle, every pointer of the pool's free list is in DRAM. Entry ``i`` of stack
+``c`` is the 32-bit little-endian word at byte ``STACK_BASE(c) x 512 + 4 i``, and holds
+the pointer of a free item in bits 26:0 with bits 31:27 zero. Entries ``0`` to
+``STACK_DEPTH(c) - 1`` are valid. Items ``BUMP(c)`` to ``POOL_COUNT(c) - 1`` have never been
+allocated since INIT and are free as well. The free count is ``STACK_DEPTH(c) +
+CACHED(c) + POOL_COUNT(c) - BUMP(c)``.
+
+After FLUSH with the block idle, every item of every pool is owned by exactly one of: one
+page whose metadata entry points at it (a hot page owns one frame, a cold page one
+extent), or the free list of its pool.
+
+Metadata entry
+~~~~~~~~~~~~~~
+
+A metadata entry is 16 bytes, stored little-endian: bit ``n`` of the entry is bit ``n mod
+8`` of byte ``n / 8``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``TIER``
+     - 0 zero page, 1 hot, 2 cold, 3 invalid
+   * - 3:2
+     - ``MIG``
+     - migration state: 0 none, 1 incompressible (the demotion scanner skips the page until
+       it is written), 2 and 3 invalid
+   * - 6:4
+     - ``CLASS``
+     - extent class of a cold page: 0 512 B, 1 1 KB, 2 1.5 KB, 3 2 KB, 4 3 KB, 5 to 7 invalid
+   * - 7
+     - reserved
+     - zero
+   * - 34:8
+     - ``LOC``
+     - frame pointer (hot) or extent pointer (cold)
+   * - 39:35
+     - reserved
+     - zero
+   * - 50:40, 61:51, 72:62, 83:73
+     - ``LEN0`` to ``LEN3``
+     - stored length in bytes of blocks 0 to 3 of a cold page: 1 to 1,023 for an LZ4
+       block, 1,024 for a raw block
+   * - 89:84
+     - ``HOT``
+     - hotness count, 0 to 63
+   * - 97:90
+     - ``EPOCH``
+     - epoch in which ``HOT`` was last updated
+   * - 127:98
+     - reserved
+     - zero
+
+The all-zero entry is a zero page, so INIT makes every page a zero page. An entry is
+invalid, and every access to its page completes with SLVERR (cause ``META``), when any of
+the following holds:
+
+* ``TIER`` is 3, ``MIG`` is 2 or 3, ``CLASS`` is above 4, or a reserved bit is set;
+* a zero page has a nonzero ``MIG``, ``CLASS``, ``LOC`` or length;
+* a hot page has a nonzero ``CLASS`` or length, or ``LOC`` is not a frame of the frame pool
+  (``LOC`` below ``POOL_BASE(0)``, ``LOC - POOL_BASE(0)`` not a multiple of 8, or ``LOC +
+  8`` above the end of the pool);
+* a cold page has ``LOC`` outside its class pool (``LOC`` below its base or ``LOC + U``
+  above its end), a length of 0 or above 1,024, a ``MIG`` other than 0, or a length sum
+  above the class size.
+
+The hotness fields are statistics. Their value in DRAM is not part of the ordering
+contract, and the testbench compares only the other fields.
+
+Tiers
+-----
+
+Zero pages
+~~~~~~~~~~
+
+A read of a zero page returns zeros with no memory access. The first write to a zero page
+takes a frame from the frame pool, writes 64 zero beats into it, makes the page hot, and
+then performs the write. The fill is refused when the number of free frames is at or below
+``FRAME_RESERVE``. A refused fill completes the write, and every later write to the page
+that waited on it, with SLVERR (cause ``ALLOC``), sets ``IRQ_STATUS.ALLOC_FAIL`` and leaves
+the page a zero page. A later write tries again.
+
+Hot and cold pages
+~~~~~~~~~~~~~~~~~~
+
+A hot page is read and written in its frame. A cold page is read by decompressing the
+blocks that the burst covers. A write to a cold page first promotes the page into a frame
+and is then performed on the frame. Promotions started by a host write may use the frame
+reserve and are refused only when no frame is free. The block also promotes and demotes
+pages on its own according to the hotness thresholds and the watermarks. Every migration
+ends in exactly one write of the page's metadata entry, and the page's data is never
+changed by a migration.
+
+Commands
+--------
+
+Software programs the layout, sets ``CMD.INIT`` and waits until ``STATUS.INIT_BUSY`` is
+clear. INIT is accepted only while ``CTRL.ENABLE`` is clear and ``STATUS.IDLE`` is set.
+It checks the layout, writes zeros over the whole metadata region through the memory port,
+empties every free stack, sets every pool's bump index to zero, invalidates the metadata
+cache and clears the fatal state. INIT fails, sets ``STATUS.INIT_ERROR`` and leaves
+``STATUS.INITIALIZED`` clear when any of these holds:
+
+* ``HOST_PAGES`` is below 256 or above 2^26, or ``DRAM_PAGES`` below 256 or above 2^24;
+* ``POOL_BASE(0)`` is not a multiple of 8, or ``POOL_COUNT(0)`` is below 16;
+* a region (metadata, a pool, a stack) does not lie inside ``DRAM_PAGES x 8`` units;
+* a BRESP error occurs while the metadata region is cleared.
+
+``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set, and a write that sets
+it at another time is ignored. While ENABLE is clear, every new host request is rejected
+with SLVERR, requests already accepted finish, and no migration is started.
+
+FLUSH writes every dirty metadata entry back to DRAM and spills every cached free pointer to
+its stack. It is accepted under the same conditions as INIT. After FLUSH completes with the
+block idle, DRAM holds the whole metadata and free-list state as laid out above. A command
+that is not accepted is ignored, counted and logged (cause ``CMD_REFUSED``). Completion of
+INIT or FLUSH sets ``IRQ_STATUS.CMD_DONE``.
+
+The block is idle when no host request is outstanding, no migration is in flight and no
+memory transfer is outstanding.
+
+Fatal state
+-----------
+
+A BRESP error on a metadata write-back or a free-stack spill, or an RRESP error on a
+free-stack refill, loses state that DRAM was trusted to hold. The block then enters the
+fatal state: ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` are set, every host request,
+including requests already accepted and not yet answered, completes with SLVERR (cause
+``FATAL_STATE``), and no migration is started. Only INIT leaves the fatal state.
+
+Reset
+-----
+
+The block has one clock and one reset. Reset returns all on-chip state to idle, clears
+every register to its reset value and loses dirty metadata and cached free pointers.
+Software must run INIT after every reset. INIT also clears host-visible memory to zeros.
+The host and memory interconnect are reset together with the block, as AXI requires. While
+``i_rst_n`` is low every READY and VALID output is low and ``o_irq`` is low. A transfer is
+accepted at the earliest in the first cycle after ``i_rst_n`` is sampled high, on every
+port, including the register port.
+
+Registers
+---------
+
+Every register is 32 bits wide. Fields not listed read as zero and ignore writes. Access
+types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to start, reads
+0) and W1C (write 1 to clear).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 40 10 10
+
+   * - Offset
+     - Name
+     - Fields
+     - Access
+     - Reset
+   * - 0x000
+     - ``ID``
+     - 31:0 identification, 0x42494301
+     - RO
+     - 0x42494301
+   * - 0x004
+     - ``CTRL``
+     - 0 ``ENABLE``
+     - RW
+     - 0
+   * - 0x008
+     - ``CMD``
+     - 0 ``INIT``, 1 ``FLUSH``
+     - W1S
+     - 0
+   * - 0x00C
+     - ``STATUS``
+     - 0 ``IDLE``, 1 ``INITIALIZED``, 2 ``INIT_BUSY``, 3 ``FLUSH_BUSY``, 4 ``FATAL``,
+       5 ``INIT_ERROR``, 6 ``ENABLED``
+     - RO
+     - 0x1
+   * - 0x010
+     - ``HOST_PAGES``
+     - 26:0 host size in 4 KB pages
+     - RW
+     - 0
+   * - 0x014
+     - ``DRAM_PAGES``
+     - 24:0 DRAM size in 4 KB pages
+     - RW
+     - 0
+   * - 0x018
+     - ``META_BASE``
+     - 26:0 pointer of the metadata region
+     - RW
+     - 0
+   * - 0x020
+     - ``FRAME_RESERVE``
+     - 27:0 frames kept for host-triggered migrations
+     - RW
+     - 0
+   * - 0x024
+     - ``FRAME_LOW_WM``
+     - 27:0 free frames below which demotions start and policy promotions stop
+     - RW
+     - 0
+   * - 0x028
+     - ``FRAME_HIGH_WM``
+     - 27:0 free frames at which demotions stop
+     - RW
+     - 0
+   * - 0x02C
+     - ``EXT_LOW_WM``
+     - 27:0 free 3 KB extents at or below which no demotion is started
+     - RW
+     - 0
+   * - 0x030
+     - ``EPOCH_LEN``
+     - 31:0 cycles per hotness epoch, 0 stops the epoch counter
+     - RW
+     - 0
+   * - 0x034
+     - ``THRESH``
+     - 5:0 ``PROMOTE``, 13:8 ``DEMOTE``
+     - RW
+     - 0
+   * - 0x038
+     - ``CAP``
+     - 15:0 ``BEATS`` added per interval, 31 ``UNLIMITED``
+     - RW
+     - 0x80000000
+   * - 0x03C
+     - ``CAP_INTERVAL``
+     - 15:0 interval in cycles (0 acts as 1)
+     - RW
+     - 0
+   * - 0x040 + 16c
+     - ``POOL_BASE(c)``
+     - 26:0 pointer of pool ``c`` (0 frames, 1 to 5 extent classes)
+     - RW
+     - 0
+   * - 0x044 + 16c
+     - ``POOL_COUNT(c)``
+     - 27:0 number of items in pool ``c``
+     - RW
+     - 0
+   * - 0x048 + 16c
+     - ``STACK_BASE(c)``
+     - 26:0 pointer of the free stack of pool ``c``
+     - RW
+     - 0
+   * - 0x100 + 16c
+     - ``FREE_COUNT(c)``
+     - 27:0 free items of pool ``c``
+     - RO
+     - 0
+   * - 0x104 + 16c
+     - ``STACK_DEPTH(c)``
+     - 27:0 valid entries of the stack in DRAM
+     - RO
+     - 0
+   * - 0x108 + 16c
+     - ``BUMP(c)``
+     - 27:0 items allocated at least once since INIT
+     - RO
+     - 0
+   * - 0x10C + 16c
+     - ``CACHED(c)``
+     - 27:0 free pointers held on chip
+     - RO
+     - 0
+   * - 0x200 + 8n
+     - ``STAT_LO(n)``
+     - 31:0 low word of statistics counter ``n``; a write of any value clears the counter
+     - RW
+     - 0
+   * - 0x204 + 8n
+     - ``STAT_HI(n)``
+     - 15:0 high bits of statistics counter ``n``
+     - RO
+     - 0
+   * - 0x300
+     - ``ERR_COUNT``
+     - 15:0 errors logged since the last clear (saturating), 31 ``OVERFLOW``
+     - RO
+     - 0
+   * - 0x304
+     - ``ERR_CLEAR``
+     - 0 clears the count, the overflow flag and both records
+     - W1S
+     - 0
+   * - 0x310
+     - ``ERR_FIRST_INFO``
+     - 4:0 cause, 31:16 ID of the first error since the last clear
+     - RO
+     - 0
+   * - 0x314
+     - ``ERR_FIRST_ADDR_LO``
+     - 31:0 address bits 31:0
+     - RO
+     - 0
+   * - 0x318
+     - ``ERR_FIRST_ADDR_HI``
+     - 5:0 address bits 37:32
+     - RO
+     - 0
+   * - 0x320 to 0x328
+     - ``ERR_LAST_*``
+     - the same three words for the most recent error
+     - RO
+     - 0
+   * - 0x340
+     - ``IRQ_STATUS``
+     - 0 ``ALLOC_FAIL``, 1 ``ERROR``, 2 ``FATAL``, 3 ``CMD_DONE``, 4 ``DECODE``
+     - W1C
+     - 0
+   * - 0x344
+     - ``IRQ_ENABLE``
+     - the same bits
+     - RW
+     - 0
+
+``OVERFLOW`` is set when an error arrives while the count is 0xFFFF. When several errors
+arrive in one cycle, all are counted, and the one from the lowest-numbered source is
+recorded. The error address is the host byte address of the request where there is one,
+and otherwise the DRAM byte address concerned (zero-extended). The ID is the host AXI ID
+of the request where there is one, and otherwise zero.
+
+Error causes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised when
+   * - 1
+     - ``BURST``
+     - an unsupported burst is rejected
+   * - 2
+     - ``RANGE``
+     - a request beyond ``HOST_PAGES`` is rejected
+   * - 3
+     - ``DISABLED``
+     - a request arrives while ``CTRL.ENABLE`` is clear
+   * - 4
+     - ``META``
+     - a metadata entry fails validation (logged at the fill and at every access)
+   * - 5
+     - ``META_FILL``
+     - a metadata line read returns RRESP not OKAY
+   * - 6
+     - ``HOST_MEM``
+     - a host data transfer returns RRESP or BRESP not OKAY
+   * - 7
+     - ``STREAM``
+     - a compressed block fails validation
+   * - 8
+     - ``ALLOC``
+     - a write needs a frame and none can be allocated
+   * - 9
+     - ``CMD_REFUSED``
+     - INIT or FLUSH is written while not accepted
+   * - 10
+     - ``INIT_CFG``
+     - INIT finds an invalid layout or a BRESP error on the clear
+   * - 11
+     - ``MIG_MEM``
+     - a memory error during a migration aborts it
+   * - 12
+     - ``FATAL_WB``
+     - a metadata write-back returns BRESP not OKAY
+   * - 13
+     - ``FATAL_SPILL``
+     - a free-stack spill returns BRESP not OKAY
+   * - 14
+     - ``FATAL_REFILL``
+     - a free-stack refill returns RRESP not OKAY
+   * - 15
+     - ``FATAL_STATE``
+     - a host request is refused in the fatal state
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+Each counter is 48 bits and wraps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Counts
+   * - 0, 1, 2
+     - host reads served from a zero, hot and cold page
+   * - 3, 4, 5
+     - host writes to a zero, hot and cold page (a replayed write counts once more)
+   * - 6, 7, 8
+     - metadata cache hits, misses and write-backs
+   * - 9, 10, 11
+     - zero-page fills, promotions and demotions committed
+   * - 12, 13
+     - demotions aborted by a host write, migrations aborted by an error
+   * - 14
+     - allocation refusals
+   * - 15, 16
+     - bytes into and out of the compressor
+   * - 17, 18
+     - bytes into and out of the decompressor
+   * - 19
+     - blocks that failed stream validation
+   * - 20
+     - migration-class memory beats
+   * - 21
+     - host requests rejected at acceptance
+
+Where requests meet
+-------------------
+
+The following cases have a defined outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a read and a write to overlapping bytes, any IDs
+     - the read sees the write exactly when the write was accepted first
+   * - two writes to overlapping bytes
+     - the later-accepted write's bytes remain
+   * - writes to different lines of one zero or cold page, back to back
+     - exactly one migration of the page is started, every write takes effect
+   * - a read of a page whose zero-page fill or promotion is in progress
+     - served from the old location (zeros or the compressed data)
+   * - a write to a page whose zero-page fill or promotion is in progress
+     - waits for the migration and is then performed on the new frame
+   * - a write to a page being demoted
+     - performed on the frame, the demotion is abandoned and the page stays hot
+   * - INIT or FLUSH while host traffic or migrations are in flight
+     - refused and logged, nothing changes
+   * - a host request while ENABLE is clear
+     - SLVERR, nothing changes
+
+The order among responses of different IDs, the order of memory transfers on the memory
+port, the choice of frames and extents, the timing of migrations and the hotness fields are
+free and are not checked by the testbench.

@@ -1,0 +1,350 @@
+module bic_ram_1p #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 256
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+  localparam int ADDR_WIDTH = $clog2(DEPTH);
+`ifdef SYNTHESIS
+  localparam int MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  // one-port macros of the platform, area with placement halo in units of 0.01 um2
+  localparam int MACRO_KINDS = 15;
+
+  function automatic int macro_width(int kind);
+    case (kind)
+      0: return 256;
+      1: return 256;
+      2: return 64;
+      3: return 39;
+      4: return 32;
+      5: return 34;
+      6: return 21;
+      7: return 25;
+      8: return 28;
+      9: return 128;
+      10: return 64;
+      11: return 8;
+      12: return 46;
+      13: return 20;
+      default: return 22;
+    endcase
+  endfunction
+
+  function automatic int macro_depth_log2(int kind);
+    case (kind)
+      0: return 8;
+      1: return 6;
+      2: return 7;
+      3: return 11;
+      4: return 8;
+      5: return 8;
+      6: return 6;
+      7: return 6;
+      8: return 6;
+      9: return 8;
+      10: return 8;
+      11: return 9;
+      12: return 5;
+      13: return 6;
+      default: return 6;
+    endcase
+  endfunction
+
+  function automatic int macro_area(int kind);
+    case (kind)
+      0: return 327800;
+      1: return 189230;
+      2: return 53043;
+      3: return 415070;
+      4: return 56856;
+      5: return 59478;
+      6: return 14455;
+      7: return 17110;
+      8: return 18630;
+      9: return 182336;
+      10: return 95312;
+      11: return 37628;
+      12: return 15322;
+      13: return 14166;
+      default: return 15033;
+    endcase
+  endfunction
+
+  function automatic int tile_count(int kind);
+    int columns;
+    int rows;
+    columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
+    rows = (DEPTH + (1 << macro_depth_log2(kind)) - 1) / (1 << macro_depth_log2(kind));
+    return columns * rows;
+  endfunction
+
+  // least placed area, then fewest macros
+  function automatic int pick_macro();
+    int best;
+    int best_area;
+    int area;
+    best = 0;
+    best_area = tile_count(0) * macro_area(0);
+    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
+      area = tile_count(kind) * macro_area(kind);
+      if (area < best_area || (area == best_area && tile_count(kind) < tile_count(best))) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  if (!USE_MACRO) begin : g_flop
+    logic [WIDTH-1:0] memory_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          memory_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= memory_r[i_addr];
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_macro
+    localparam int KIND = pick_macro();
+    localparam int TILE_WIDTH = macro_width(KIND);
+    localparam int TILE_ADDR_WIDTH = macro_depth_log2(KIND);
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROWS = (DEPTH + (1 << TILE_ADDR_WIDTH) - 1) / (1 << TILE_ADDR_WIDTH);
+    localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
+
+    logic [TILE_ADDR_WIDTH-1:0] tile_addr;
+    logic [ROW_WIDTH-1:0] row;
+    logic [ROW_WIDTH-1:0] read_row_r;
+    logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [PAD_WIDTH-1:0] rdata_row[ROWS];
+    /* verilator lint_off UNUSEDSIGNAL */  // pad bits of the last macro column are never read
+    logic [PAD_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // address split
+    if (ADDR_WIDTH > TILE_ADDR_WIDTH) begin : g_rows
+      assign tile_addr = i_addr[TILE_ADDR_WIDTH-1:0];
+      assign row = ROW_WIDTH'(i_addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH]);
+    end else begin : g_one_row
+      assign tile_addr = TILE_ADDR_WIDTH'(i_addr);
+      assign row = '0;
+    end
+
+    assign wdata_pad = PAD_WIDTH'(i_wdata);
+
+    // the row of the last read selects the output, so it holds like the macros do
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_row_r <= row;
+      end
+    end
+
+    assign rdata_pad = rdata_row[read_row_r];
+    assign o_rdata   = rdata_pad[WIDTH-1:0];
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic enable;
+      assign enable = i_en && (row == ROW_WIDTH'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_pad[c*TILE_WIDTH+:TILE_WIDTH];
+        assign rdata_row[r][c*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+        case (KIND)
+          0: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          1: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          2: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          3: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          4: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          5: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          6: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          7: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          8: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          9: begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          10: begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          11: begin : g_512x8
+            fakeram_512x8 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          12: begin : g_32x46
+            fakeram_32x46 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          13: begin : g_64x20
+            fakeram_64x20 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          default:
+          begin : g_64x22
+            fakeram_64x22 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  localparam logic [ADDR_WIDTH:0] ADDR_LIMIT = (ADDR_WIDTH + 1)'(DEPTH);
+
+  // the first edge comes before the control logic around the RAM has seen reset
+  logic checking_r;
+
+  initial checking_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    checking_r <= 1'b1;
+  end
+
+  assert property (@(posedge i_clk) checking_r && i_en |-> !$isunknown({i_we, i_addr}))
+  else $error("bic_ram_1p: unknown control while enabled");
+
+  assert property (@(posedge i_clk) checking_r && i_en |-> {1'b0, i_addr} < ADDR_LIMIT)
+  else $error("bic_ram_1p: address beyond depth");
+`endif
+
+endmodule

@@ -1,0 +1,221 @@
+module bic_ram_1r1w #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 128
+) (
+    input  logic                     i_clk,
+    input  logic                     i_re,
+    input  logic [$clog2(DEPTH)-1:0] i_raddr,
+    output logic [        WIDTH-1:0] o_rdata,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_waddr,
+    input  logic [        WIDTH-1:0] i_wdata
+);
+
+  localparam int ADDR_WIDTH = $clog2(DEPTH);
+
+`ifdef SYNTHESIS
+  localparam int MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  // register file macros of the platform, area with placement halo in units of 0.01 um2
+  localparam int MACRO_KINDS = 3;
+
+  function automatic int macro_width(int kind);
+    case (kind)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic int macro_depth_log2(int kind);
+    case (kind)
+      0: return 7;
+      1: return 6;
+      default: return 5;
+    endcase
+  endfunction
+
+  function automatic int macro_area(int kind);
+    case (kind)
+      0: return 46474;
+      1: return 39552;
+      default: return 20966;
+    endcase
+  endfunction
+
+  function automatic int tile_count(int kind);
+    int columns;
+    int rows;
+    columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
+    rows = (DEPTH + (1 << macro_depth_log2(kind)) - 1) / (1 << macro_depth_log2(kind));
+    return columns * rows;
+  endfunction
+
+  // least placed area, then fewest macros
+  function automatic int pick_macro();
+    int best;
+    int best_area;
+    int area;
+    best = 0;
+    best_area = tile_count(0) * macro_area(0);
+    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
+      area = tile_count(kind) * macro_area(kind);
+      if (area < best_area || (area == best_area && tile_count(kind) < tile_count(best))) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  if (!USE_MACRO) begin : g_flop
+    logic [WIDTH-1:0] memory_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        memory_r[i_waddr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        rdata_r <= memory_r[i_raddr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_macro
+    localparam int KIND = pick_macro();
+    localparam int TILE_WIDTH = macro_width(KIND);
+    localparam int TILE_ADDR_WIDTH = macro_depth_log2(KIND);
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROWS = (DEPTH + (1 << TILE_ADDR_WIDTH) - 1) / (1 << TILE_ADDR_WIDTH);
+    localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
+
+    logic [TILE_ADDR_WIDTH-1:0] tile_raddr;
+    logic [TILE_ADDR_WIDTH-1:0] tile_waddr;
+    logic [ROW_WIDTH-1:0] read_row;
+    logic [ROW_WIDTH-1:0] write_row;
+    logic [ROW_WIDTH-1:0] read_row_r;
+    logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [PAD_WIDTH-1:0] rdata_row[ROWS];
+    /* verilator lint_off UNUSEDSIGNAL */  // pad bits of the last macro column are never read
+    logic [PAD_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // address split
+    if (ADDR_WIDTH > TILE_ADDR_WIDTH) begin : g_rows
+      assign tile_raddr = i_raddr[TILE_ADDR_WIDTH-1:0];
+      assign tile_waddr = i_waddr[TILE_ADDR_WIDTH-1:0];
+      assign read_row   = ROW_WIDTH'(i_raddr[ADDR_WIDTH-1:TILE_ADDR_WIDTH]);
+      assign write_row  = ROW_WIDTH'(i_waddr[ADDR_WIDTH-1:TILE_ADDR_WIDTH]);
+    end else begin : g_one_row
+      assign tile_raddr = TILE_ADDR_WIDTH'(i_raddr);
+      assign tile_waddr = TILE_ADDR_WIDTH'(i_waddr);
+      assign read_row   = '0;
+      assign write_row  = '0;
+    end
+
+    assign wdata_pad = PAD_WIDTH'(i_wdata);
+
+    // the row of the last read selects the output, so it holds like the macros do
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        read_row_r <= read_row;
+      end
+    end
+
+    assign rdata_pad = rdata_row[read_row_r];
+    assign o_rdata   = rdata_pad[WIDTH-1:0];
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic read_enable;
+      logic write_enable;
+      assign read_enable  = i_re && (read_row == ROW_WIDTH'(r));
+      assign write_enable = i_we && (write_row == ROW_WIDTH'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_pad[c*TILE_WIDTH+:TILE_WIDTH];
+        assign rdata_row[r][c*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+        case (KIND)
+          0: begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (read_enable),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata),
+                .wclk     (i_clk),
+                .wen_in   (write_enable),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (read_enable),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata),
+                .wclk     (i_clk),
+                .wen_in   (write_enable),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+          default:
+          begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (read_enable),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata),
+                .wclk     (i_clk),
+                .wen_in   (write_enable),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+        endcase
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  localparam logic [ADDR_WIDTH:0] ADDR_LIMIT = (ADDR_WIDTH + 1)'(DEPTH);
+
+  // the first edge comes before the control logic around the RAM has seen reset
+  logic checking_r;
+
+  initial checking_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    checking_r <= 1'b1;
+  end
+
+  assert property (@(posedge i_clk) checking_r && i_re |-> !$isunknown(i_raddr))
+  else $error("bic_ram_1r1w: unknown read address");
+
+  assert property (@(posedge i_clk) checking_r && i_re |-> {1'b0, i_raddr} < ADDR_LIMIT)
+  else $error("bic_ram_1r1w: read address beyond depth");
+
+  assert property (@(posedge i_clk) checking_r && i_we |-> !$isunknown(i_waddr))
+  else $error("bic_ram_1r1w: unknown write address");
+
+  assert property (@(posedge i_clk) checking_r && i_we |-> {1'b0, i_waddr} < ADDR_LIMIT)
+  else $error("bic_ram_1r1w: write address beyond depth");
+`endif
+
+endmodule
