@@ -393,12 +393,15 @@ package bic_pkg;
   localparam int STAT_W = 48;
 
   // metadata location of a page
+  // the low two page bits pick the entry within the line, not the line
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [MEM_ADDR_W-1:0] meta_line_addr(input logic [PTR_W-1:0] meta_base,
                                                           input logic [PAGE_W-1:0] page);
-    logic [MEM_ADDR_W-1:0] byte_addr;
-    byte_addr = {meta_base, {UNIT_OFS_W{1'b0}}} + {page, 4'b0000};
-    return {byte_addr[MEM_ADDR_W-1:LINE_OFS_W], {LINE_OFS_W{1'b0}}};
+    logic [MEM_LINE_W-1:0] line;
+    line = {meta_base, 3'b000} + {{(MEM_LINE_W - PAGE_W + 2) {1'b0}}, page[PAGE_W-1:2]};
+    return {line, {LINE_OFS_W{1'b0}}};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [MEM_ADDR_W-1:0] ptr_addr(input logic [PTR_W-1:0] ptr);
     return {ptr, {UNIT_OFS_W{1'b0}}};
