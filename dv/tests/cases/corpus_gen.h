@@ -1,0 +1,27 @@
+#ifndef CORPUS_GEN_H
+#define CORPUS_GEN_H
+
+#define CORPUS_PAGE_BYTES 4096
+
+enum corpus_kind {
+  CORPUS_ZERO,
+  CORPUS_SPARSE,
+  CORPUS_TEXT,
+  CORPUS_POINTER,
+  CORPUS_FLOAT,
+  CORPUS_RANDOM,
+  CORPUS_KINDS
+};
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+const char *corpus_name(int kind);
+void corpus_page(int kind, unsigned seed, unsigned char *page);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

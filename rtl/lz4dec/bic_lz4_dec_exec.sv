@@ -1,0 +1,267 @@
+module bic_lz4_dec_exec
+  import bic_pkg::*;
+  import bic_lz4_dec_pkg::*;
+(
+    input  logic    i_clk,
+    input  logic    i_rst_n,
+    input  plan_t   i_plan,
+    output window_t o_window
+);
+
+  localparam int BANKS = WIN_BYTES;
+  localparam int HIST_DEPTH = CLASSES * HIST_ROWS;
+  localparam int HIST_ADDR_W = $clog2(HIST_DEPTH);
+  localparam int OWNER_W = $clog2(RUNS);
+
+  typedef logic [255:0][LANE_W-1:0] wrap_table_t;
+
+  // lane index modulo a short offset, as a constant table
+  function automatic wrap_table_t wrap_table_init();
+    wrap_table_t table_value;
+    for (int offset = 0; offset < 16; offset++) begin
+      for (int index = 0; index < 16; index++) begin
+        table_value[offset*16+index] = (offset == 0) ? LANE_W'(index) : LANE_W'(index % offset);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam wrap_table_t WRAP_TABLE = wrap_table_init();
+
+  // stage 2 lane plan
+  lane_kind_e [WIN_BYTES-1:0] kind_nxt;
+  logic [WIN_BYTES-1:0][7:0] value_nxt;
+  logic [WIN_BYTES-1:0][LANE_W-1:0] source_nxt;
+  logic [WIN_BYTES-1:0] port_nxt;
+  logic [WIN_BYTES-1:0][OWNER_W-1:0] owner_nxt;
+  logic [PORTS-1:0] port_used;
+  logic [PORTS-1:0][OUT_POS_W-1:0] port_base;
+  logic [PORTS-1:0][BANKS-1:0][HIST_ADDR_W-1:0] read_addr;
+
+  // stage 3 registers
+  logic valid_r;
+  dec_class_e ctx_r;
+  logic [OUT_POS_W-1:0] pos_r;
+  logic [LANE_W:0] count_r;
+  logic last_r;
+  dec_code_e code_r;
+  lane_kind_e [WIN_BYTES-1:0] kind_r;
+  logic [WIN_BYTES-1:0][7:0] value_r;
+  logic [WIN_BYTES-1:0][LANE_W-1:0] source_r;
+  logic [WIN_BYTES-1:0] port_r;
+  logic [WIN_BYTES-1:0][OWNER_W-1:0] owner_r;
+  logic [CLASSES-1:0][BANKS-1:0][7:0] recent_r;
+  window_t window_r;
+
+  logic [PORTS-1:0][BANKS-1:0][7:0] hist_data;
+  logic [WIN_BYTES-1:0][7:0] direct;
+  logic [WIN_BYTES-1:0][7:0] lanes;
+  logic [BANKS-1:0] write_enable;
+  logic [BANKS-1:0][HIST_ADDR_W-1:0] write_addr;
+  logic [BANKS-1:0][7:0] write_data;
+
+  // lane sources
+  always_comb begin
+    logic [LANE_W-1:0] index;
+    logic [LANE_W-1:0] offset_low;
+    logic [  LANE_W:0] rel;
+    kind_nxt   = '{default: LANE_LIT};
+    value_nxt  = '0;
+    source_nxt = '0;
+    port_nxt   = '0;
+    owner_nxt  = '0;
+    for (int j = 0; j < WIN_BYTES; j++) begin
+      for (int k = 0; k < RUNS; k++) begin
+        index = '0;
+        offset_low = '0;
+        rel = '0;
+        if (i_plan.runs[k].valid && (LANE_W + 1)'(j) >= i_plan.runs[k].start &&
+            (LANE_W + 1)'(j) < i_plan.runs[k].start + i_plan.runs[k].count) begin
+          index = LANE_W'((LANE_W + 1)'(j) - i_plan.runs[k].start);
+          offset_low = i_plan.runs[k].offset[LANE_W-1:0];
+          owner_nxt[j] = OWNER_W'(k);
+          if (i_plan.runs[k].kind == RUN_LIT) begin
+            kind_nxt[j]  = LANE_LIT;
+            value_nxt[j] = i_plan.runs[k].data[index+i_plan.runs[k].skip];
+          end else if (i_plan.runs[k].offset >= OFFSET_W'(WIN_BYTES)) begin
+            // long offset, the source is in history or in the last sixteen bytes
+            source_nxt[j] = i_plan.pos[LANE_W-1:0] + LANE_W'(j) - offset_low;
+            port_nxt[j] = i_plan.runs[k].port;
+            kind_nxt[j] = (i_plan.runs[k].offset > OFFSET_W'(j + WIN_BYTES)) ? LANE_HIST :
+                LANE_RECENT;
+          end else begin
+            // short offset, the pattern repeats inside the window
+            rel = i_plan.runs[k].start - (LANE_W + 1)'(offset_low) +
+                (LANE_W + 1)'(WRAP_TABLE[{offset_low, index}]);
+            if (!rel[LANE_W]) begin
+              kind_nxt[j]   = LANE_INTRA;
+              source_nxt[j] = rel[LANE_W-1:0];
+            end else begin
+              kind_nxt[j]   = LANE_RECENT;
+              source_nxt[j] = i_plan.pos[LANE_W-1:0] + rel[LANE_W-1:0];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // history read ports, sixteen bytes from the first source byte of a match
+  always_comb begin
+    port_used = '0;
+    port_base = '0;
+    for (int k = 0; k < RUNS; k++) begin
+      if (i_plan.runs[k].valid && i_plan.runs[k].kind == RUN_MATCH && i_plan.runs[k].hist) begin
+        port_used[i_plan.runs[k].port] = 1'b1;
+        port_base[i_plan.runs[k].port] = i_plan.pos + OUT_POS_W'(i_plan.runs[k].start) -
+            OUT_POS_W'(i_plan.runs[k].offset);
+      end
+    end
+    for (int m = 0; m < PORTS; m++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        read_addr[m][b] = {
+          i_plan.ctx,
+          HIST_ROW_W'(port_base[m][OUT_POS_W-1:LANE_W] +
+                      ((LANE_W'(b) < port_base[m][LANE_W-1:0]) ? 7'd1 : 7'd0))
+        };
+      end
+    end
+  end
+
+  // stage 3 registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= i_plan.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_r <= i_plan.ctx;
+    pos_r <= i_plan.pos;
+    count_r <= i_plan.count;
+    last_r <= i_plan.last;
+    code_r <= i_plan.code;
+    kind_r <= kind_nxt;
+    value_r <= value_nxt;
+    source_r <= source_nxt;
+    port_r <= port_nxt;
+    owner_r <= owner_nxt;
+  end
+
+  // history banks, one copy per read port
+  for (genvar m = 0; m < PORTS; m++) begin : g_port
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      bic_ram_1r1w #(
+          .WIDTH(8),
+          .DEPTH(HIST_DEPTH)
+      ) u_hist (
+          .i_clk  (i_clk),
+          .i_re   (i_plan.valid && port_used[m]),
+          .i_raddr(read_addr[m][b]),
+          .o_rdata(hist_data[m][b]),
+          .i_we   (write_enable[b]),
+          .i_waddr(write_addr[b]),
+          .i_wdata(write_data[b])
+      );
+    end
+  end
+
+  // lanes with a source outside the window
+  always_comb begin
+    for (int j = 0; j < WIN_BYTES; j++) begin
+      unique case (kind_r[j])
+        LANE_LIT: direct[j] = value_r[j];
+        LANE_HIST: direct[j] = hist_data[port_r[j]][source_r[j]];
+        LANE_RECENT: direct[j] = recent_r[ctx_r][source_r[j]];
+        default: direct[j] = '0;
+      endcase
+    end
+  end
+
+  // resolve run by run, so a lane may copy one that an earlier run wrote
+  for (genvar k = 0; k < RUNS; k++) begin : g_stage
+    logic [WIN_BYTES-1:0][7:0] lanes_in;
+    logic [WIN_BYTES-1:0][7:0] lanes_out;
+
+    if (k == 0) begin : g_first
+      assign lanes_in = direct;
+    end else begin : g_next
+      assign lanes_in = g_stage[k-1].lanes_out;
+    end
+
+    always_comb begin
+      for (int j = 0; j < WIN_BYTES; j++) begin
+        if (kind_r[j] == LANE_INTRA && owner_r[j] == OWNER_W'(k)) begin
+          lanes_out[j] = lanes_in[source_r[j]];
+        end else begin
+          lanes_out[j] = lanes_in[j];
+        end
+      end
+    end
+  end
+
+  assign lanes = g_stage[RUNS-1].lanes_out;
+
+  // history and recent bytes
+  always_comb begin
+    logic [LANE_W-1:0] lane;
+    logic [HIST_ROW_W-1:0] row;
+    for (int b = 0; b < BANKS; b++) begin
+      lane = LANE_W'(b) - pos_r[LANE_W-1:0];
+      row = pos_r[LANE_W+HIST_ROW_W-1:LANE_W] + ((LANE_W'(b) < pos_r[LANE_W-1:0]) ? 6'd1 : 6'd0);
+      write_enable[b] = valid_r && !last_r && ((LANE_W + 1)'(lane) < count_r);
+      write_addr[b] = {ctx_r, row};
+      write_data[b] = lanes[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (write_enable[b]) begin
+        recent_r[ctx_r][b] <= write_data[b];
+      end
+    end
+  end
+
+  // window toward the line assembly
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r.valid <= 1'b0;
+    end else begin
+      window_r.valid <= valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    window_r.ctx   <= ctx_r;
+    window_r.pos   <= pos_r;
+    window_r.count <= count_r;
+    window_r.last  <= last_r;
+    window_r.code  <= code_r;
+    window_r.data  <= lanes;
+  end
+
+  assign o_window = window_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> kind_r[0] != LANE_INTRA)
+  else $error("bic_lz4_dec_exec: first lane copies inside the window");
+
+  for (genvar j = 1; j < WIN_BYTES; j++) begin : g_lane_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r && kind_r[j] == LANE_INTRA && (LANE_W + 1)'(j) < count_r |-> source_r[j] < LANE_W'(j))
+    else $error("bic_lz4_dec_exec: lane copies a lane that is not older");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && !last_r |-> {1'b0, pos_r} + (OUT_POS_W + 1)'(count_r) <=
+      (OUT_POS_W + 1)'(BLOCK_BYTES))
+  else $error("bic_lz4_dec_exec: window past the end of the block");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && last_r |-> count_r == '0)
+  else $error("bic_lz4_dec_exec: job end carries bytes");
+`endif
+
+endmodule
