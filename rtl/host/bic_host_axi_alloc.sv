@@ -1,0 +1,191 @@
+module bic_host_axi_alloc #(
+    parameter int SLOTS   = 128,
+    parameter int CLASSES = 7,
+    parameter int CLASS_W = 3,
+    parameter int FREES   = 1
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic [      CLASS_W-1:0]                    i_class,
+    output logic                                        o_ready,
+    output logic [$clog2(SLOTS)-1:0]                    o_base,
+    input  logic                                        i_alloc,
+    input  logic [        FREES-1:0]                    i_free_valid,
+    input  logic [        FREES-1:0][$clog2(SLOTS)-1:0] i_free_base,
+    input  logic [        FREES-1:0][      CLASS_W-1:0] i_free_class,
+    output logic                                        o_empty
+);
+
+  localparam int INDEX_W = $clog2(SLOTS);
+
+  logic [SLOTS-1:0] busy_r;
+  logic [SLOTS-1:0] busy_nxt;
+  logic [SLOTS-1:0] alloc_mask;
+  logic [SLOTS-1:0] free_mask[FREES];
+  logic [SLOTS-1:0] free_all;
+  logic [SLOTS-1:0] block_free[CLASSES];
+
+  logic [CLASSES-1:0] low_found;
+  logic [CLASSES-1:0] high_found;
+  logic [INDEX_W-1:0] low_base[CLASSES];
+  logic [INDEX_W-1:0] high_base[CLASSES];
+  logic [CLASSES-1:0] low_valid_r;
+  logic [CLASSES-1:0] high_valid_r;
+  logic [INDEX_W-1:0] low_base_r[CLASSES];
+  logic [INDEX_W-1:0] high_base_r[CLASSES];
+  logic [CLASSES-1:0] low_ok;
+  logic [CLASSES-1:0] high_ok;
+
+  logic last_valid_r;
+  logic [INDEX_W-1:0] last_base_r;
+  logic [CLASS_W-1:0] last_class_r;
+
+  function automatic logic [SLOTS-1:0] block_mask(input logic [INDEX_W-1:0] base,
+                                                  input logic [CLASS_W-1:0] size_class);
+    logic [INDEX_W-1:0] keep;
+    keep = ~((INDEX_W'(1) << size_class) - 1'b1);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      block_mask[slot] = (((INDEX_W'(slot) ^ base) & keep) == '0);
+    end
+  endfunction
+
+  // two aligned blocks overlap when they agree above the larger size
+  function automatic logic overlap(
+      input logic [INDEX_W-1:0] base_a, input logic [CLASS_W-1:0] class_a,
+      input logic [INDEX_W-1:0] base_b, input logic [CLASS_W-1:0] class_b);
+    logic [CLASS_W-1:0] larger;
+    logic [INDEX_W-1:0] keep;
+    larger = (class_a > class_b) ? class_a : class_b;
+    keep   = ~((INDEX_W'(1) << larger) - 1'b1);
+    return (((base_a ^ base_b) & keep) == '0);
+  endfunction
+
+  // free aligned blocks of every size
+  always_comb begin
+    block_free[0] = ~busy_r;
+    for (int size_class = 1; size_class < CLASSES; size_class++) begin
+      block_free[size_class] = '0;
+      for (int block = 0; block < (SLOTS >> size_class); block++) begin
+        block_free[size_class][block] = block_free[size_class-1][2*block] &
+                                        block_free[size_class-1][2*block+1];
+      end
+    end
+  end
+
+  // lowest and highest free block of every size
+  for (genvar size_class = 0; size_class < CLASSES; size_class++) begin : g_class
+    localparam int BLOCKS = SLOTS >> size_class;
+    logic [$clog2(BLOCKS)-1:0] low_block;
+    logic [$clog2(BLOCKS)-1:0] high_block;
+
+    bic_host_axi_prio #(
+        .WIDTH  (BLOCKS),
+        .HIGHEST(1'b0)
+    ) u_low (
+        .i_req  (block_free[size_class][BLOCKS-1:0]),
+        .o_valid(low_found[size_class]),
+        .o_index(low_block)
+    );
+
+    bic_host_axi_prio #(
+        .WIDTH  (BLOCKS),
+        .HIGHEST(1'b1)
+    ) u_high (
+        .i_req  (block_free[size_class][BLOCKS-1:0]),
+        .o_valid(high_found[size_class]),
+        .o_index(high_block)
+    );
+
+    assign low_base[size_class]  = INDEX_W'(low_block) << size_class;
+    assign high_base[size_class] = INDEX_W'(high_block) << size_class;
+  end
+
+  // the candidates are a cycle old, so drop one that the last grant took
+  always_comb begin
+    for (int size_class = 0; size_class < CLASSES; size_class++) begin
+      low_ok[size_class] = low_valid_r[size_class] &&
+          !(last_valid_r &&
+            overlap(low_base_r[size_class], CLASS_W'(size_class), last_base_r, last_class_r));
+      high_ok[size_class] = high_valid_r[size_class] &&
+          !(last_valid_r &&
+            overlap(high_base_r[size_class], CLASS_W'(size_class), last_base_r, last_class_r));
+    end
+  end
+
+  always_comb begin
+    o_ready = 1'b0;
+    o_base  = '0;
+    for (int size_class = 0; size_class < CLASSES; size_class++) begin
+      if (i_class == CLASS_W'(size_class)) begin
+        o_ready = low_ok[size_class] || high_ok[size_class];
+        o_base  = low_ok[size_class] ? low_base_r[size_class] : high_base_r[size_class];
+      end
+    end
+  end
+
+  // bitmap update
+  always_comb begin
+    alloc_mask = i_alloc ? block_mask(o_base, i_class) : '0;
+    free_all   = '0;
+    for (int port = 0; port < FREES; port++) begin
+      free_mask[port] = i_free_valid[port] ? block_mask(i_free_base[port], i_free_class[port]) : '0;
+      free_all = free_all | free_mask[port];
+    end
+    busy_nxt = (busy_r & ~free_all) | alloc_mask;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r       <= '0;
+      low_valid_r  <= '0;
+      high_valid_r <= '0;
+      last_valid_r <= 1'b0;
+    end else begin
+      busy_r       <= busy_nxt;
+      low_valid_r  <= low_found;
+      high_valid_r <= high_found;
+      last_valid_r <= i_alloc;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    low_base_r   <= low_base;
+    high_base_r  <= high_base;
+    last_base_r  <= o_base;
+    last_class_r <= i_class;
+  end
+
+  assign o_empty = (busy_r == '0);
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] free_overlap;
+
+  always_comb begin
+    free_overlap = '0;
+    for (int port = 0; port < FREES; port++) begin
+      for (int other = port + 1; other < FREES; other++) begin
+        free_overlap = free_overlap | (free_mask[port] & free_mask[other]);
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_ready)
+  else $error("bic_host_axi_alloc: grant taken while not ready");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_mask & busy_r) == '0)
+  else $error("bic_host_axi_alloc: block allocated twice");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_all & ~busy_r) == '0)
+  else $error("bic_host_axi_alloc: free of a block not allocated");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_all & alloc_mask) == '0)
+  else $error("bic_host_axi_alloc: block freed and allocated in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_overlap == '0)
+  else $error("bic_host_axi_alloc: one block freed twice");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> 32'(i_class) < CLASSES)
+  else $error("bic_host_axi_alloc: block size beyond the largest class");
+`endif
+
+endmodule

@@ -1,0 +1,604 @@
+module bic_host_axi_wr
+  import bic_pkg::*;
+#(
+    parameter int ID_W    = 8,
+    parameter int CLASS_W = 3
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  cfg_t                        i_cfg,
+    input  logic                        i_live,
+    input  logic                        i_room,
+    input  logic                        i_host_awvalid,
+    output logic                        o_host_awready,
+    input  logic      [       ID_W-1:0] i_host_awid,
+    input  logic      [HOST_ADDR_W-1:0] i_host_awaddr,
+    input  logic      [  AXI_LEN_W-1:0] i_host_awlen,
+    input  logic      [ AXI_SIZE_W-1:0] i_host_awsize,
+    input  logic      [AXI_BURST_W-1:0] i_host_awburst,
+    input  logic                        i_host_wvalid,
+    output logic                        o_host_wready,
+    input  logic      [     DATA_W-1:0] i_host_wdata,
+    input  logic      [     STRB_W-1:0] i_host_wstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the beat count from AWLEN marks the last beat, WLAST is only checked
+    input  logic                        i_host_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        o_host_bvalid,
+    input  logic                        i_host_bready,
+    output logic      [       ID_W-1:0] o_host_bid,
+    output logic      [ AXI_RESP_W-1:0] o_host_bresp,
+    output logic                        o_acc_valid,
+    output host_req_t                   o_acc_req,
+    output logic                        o_acc_reject,
+    output err_rec_t                    o_acc_err,
+    input  logic                        i_cpl_valid,
+    input  logic      [     WTAG_W-1:0] i_cpl_tag,
+    input  logic      [ AXI_RESP_W-1:0] i_cpl_resp,
+    input  logic                        i_wgrant_valid,
+    input  logic      [     WTAG_W-1:0] i_wgrant_tag,
+    output logic                        o_wd_valid,
+    output logic      [     DATA_W-1:0] o_wd_data,
+    output logic      [     STRB_W-1:0] o_wd_strb,
+    input  logic                        i_wd_ready,
+    input  logic                        i_rsp_valid,
+    input  logic      [     WTAG_W-1:0] i_rsp_tag,
+    input  logic                        i_rsp_err,
+    output logic                        o_idle
+);
+
+  localparam int CLASSES = LINE_W + 1;
+  localparam int AW_DEPTH = 4;
+  localparam int OUT_DEPTH = 3;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int GRANT_COUNT_W = $clog2(WRITE_TAGS + 1);
+  localparam int AW_COUNT_W = $clog2(AW_DEPTH + 1);
+  localparam int FREE_STREAM = 0;
+  localparam int FREE_CPL = 1;
+  localparam int FREE_REJECT = 2;
+  localparam int FREES = 3;
+
+  typedef struct packed {
+    logic [ID_W-1:0]        id;
+    logic [HOST_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+  } aw_t;
+
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] base;
+    logic [CLASS_W-1:0]   size_class;
+    logic [LINE_W-1:0]    len;
+  } block_t;
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    block_t          block;
+  } tag_info_t;
+
+  typedef struct packed {
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+  } beat_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // used by assertions only
+  logic                                          buffer_empty;
+  logic                                          grant_ready;
+  logic                                          out_ready;
+  logic       [   AW_COUNT_W-1:0]                aw_count;
+  logic       [GRANT_COUNT_W-1:0]                grant_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // tag table
+  logic       [   WRITE_TAGS-1:0]                busy_r;
+  logic       [   WRITE_TAGS-1:0]                blocked_r;
+  logic       [   WRITE_TAGS-1:0]                youngest_r;
+  logic       [   WRITE_TAGS-1:0]                follower_valid_r;
+  logic       [   WRITE_TAGS-1:0]                done_r;
+  logic       [   WRITE_TAGS-1:0]                owns_r;
+  logic       [       WTAG_W-1:0]                follower_r       [WRITE_TAGS];
+  tag_info_t                                     info_r           [WRITE_TAGS];
+  logic       [   AXI_RESP_W-1:0]                resp_r           [WRITE_TAGS];
+
+  // address queue and the write at its head
+  aw_t                                           aw_in;
+  logic                                          aw_ready;
+  logic                                          head_valid;
+  aw_t                                           head;
+  logic                                          shape_bad;
+  logic                                          reject;
+  err_cause_e                                    cause;
+  logic       [   AXI_RESP_W-1:0]                reject_resp;
+  logic       [       PAGE_W-1:0]                page;
+  logic       [       LINE_W-1:0]                line_lo;
+  logic       [       LINE_W-1:0]                line_hi;
+  logic       [       LINE_W-1:0]                start;
+  logic       [      CLASS_W-1:0]                size_class;
+
+  // data intake
+  logic       [    AXI_LEN_W-1:0]                beat_r;
+  logic                                          head_owns_r;
+  logic       [    BUF_IDX_W-1:0]                head_base_r;
+  logic                                          head_last;
+  logic                                          need_block;
+  logic                                          block_ready;
+  logic       [    BUF_IDX_W-1:0]                block_base;
+  logic       [    BUF_IDX_W-1:0]                base_cur;
+  logic                                          tag_avail;
+  logic       [       WTAG_W-1:0]                new_tag;
+  logic                                          beat_take;
+  logic                                          alloc_take;
+  logic                                          store;
+  logic                                          accept;
+  logic       [    BUF_IDX_W-1:0]                store_slot;
+  logic       [   WRITE_TAGS-1:0]                leader;
+  logic                                          new_blocked;
+
+  // data out toward memory
+  logic                                          grant_valid;
+  logic       [       WTAG_W-1:0]                grant_tag;
+  logic                                          stream_valid_r;
+  logic       [       WTAG_W-1:0]                stream_tag_r;
+  block_t                                        stream_info_r;
+  logic       [       LINE_W-1:0]                stream_beat_r;
+  logic                                          stream_take;
+  logic       [       WTAG_W-1:0]                stream_tag;
+  block_t                                        stream_info;
+  logic       [       LINE_W-1:0]                stream_beat;
+  logic                                          stream_issue;
+  logic                                          stream_last;
+  logic                                          stream_done;
+  logic                                          land_r;
+  beat_t                                         ram_rdata;
+  logic                                          out_valid;
+  beat_t                                         out_head;
+  logic       [  OUT_COUNT_W-1:0]                out_count;
+
+  // responses
+  logic       [   WRITE_TAGS-1:0]                b_ready_vec;
+  logic       [   WRITE_TAGS-1:0]                b_upper;
+  logic                                          b_upper_valid;
+  logic       [       WTAG_W-1:0]                b_upper_index;
+  logic                                          b_any_valid;
+  logic       [       WTAG_W-1:0]                b_any_index;
+  logic       [       WTAG_W-1:0]                b_tag;
+  logic                                          b_load;
+  logic       [       WTAG_W-1:0]                b_ptr_r;
+  logic                                          bvalid_r;
+  logic       [         ID_W-1:0]                bid_r;
+  logic       [   AXI_RESP_W-1:0]                bresp_r;
+
+  logic       [        FREES-1:0]                free_valid;
+  logic       [        FREES-1:0][BUF_IDX_W-1:0] free_base;
+  logic       [        FREES-1:0][  CLASS_W-1:0] free_class;
+
+  function automatic logic [LINE_W-1:0] class_mask(input logic [CLASS_W-1:0] size_class_in);
+    return LINE_W'((LINE_W + 1)'(1) << size_class_in) - 1'b1;
+  endfunction
+
+  // address queue
+  assign aw_in.id    = i_host_awid;
+  assign aw_in.addr  = i_host_awaddr;
+  assign aw_in.len   = i_host_awlen;
+  assign aw_in.size  = i_host_awsize;
+  assign aw_in.burst = i_host_awburst;
+  assign o_host_awready = i_live && aw_ready;
+
+  bic_fifo #(
+      .WIDTH($bits(aw_t)),
+      .DEPTH(AW_DEPTH)
+  ) u_aw (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_host_awvalid && i_live),
+      .o_ready(aw_ready),
+      .i_data (aw_in),
+      .o_valid(head_valid),
+      .i_ready(accept),
+      .o_data (head),
+      .o_count(aw_count)
+  );
+
+  // the checks use the head, so enable and fatal apply at acceptance
+  bic_host_axi_check #(
+      .CLASS_W(CLASS_W)
+  ) u_check (
+      .i_cfg      (i_cfg),
+      .i_line_addr(head.addr[HOST_ADDR_W-1:LINE_OFS_W]),
+      .i_len      (head.len),
+      .i_size     (head.size),
+      .i_burst    (head.burst),
+      .o_shape_bad(shape_bad),
+      .o_reject   (reject),
+      .o_cause    (cause),
+      .o_resp     (reject_resp),
+      .o_page     (page),
+      .o_line_lo  (line_lo),
+      .o_line_hi  (line_hi),
+      .o_start    (start),
+      .o_class    (size_class)
+  );
+
+  bic_host_axi_prio #(
+      .WIDTH  (WRITE_TAGS),
+      .HIGHEST(1'b0)
+  ) u_free_tag (
+      .i_req  (~busy_r),
+      .o_valid(tag_avail),
+      .o_index(new_tag)
+  );
+
+  bic_host_axi_alloc #(
+      .SLOTS  (WBUF_BEATS),
+      .CLASSES(CLASSES),
+      .CLASS_W(CLASS_W),
+      .FREES  (FREES)
+  ) u_alloc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_class     (size_class),
+      .o_ready     (block_ready),
+      .o_base      (block_base),
+      .i_alloc     (alloc_take),
+      .i_free_valid(free_valid),
+      .i_free_base (free_base),
+      .i_free_class(free_class),
+      .o_empty     (buffer_empty)
+  );
+
+  // data beats, buffered unless the burst shape is bad; enable and fatal are sampled on the
+  // last beat only, so a write that straddles a change of ENABLE keeps all of its data
+  assign head_last = (beat_r == head.len);
+  assign need_block = !head_owns_r && !shape_bad && !(head_last && reject);
+  assign o_host_wready = i_live && head_valid && (!need_block || block_ready) &&
+      (!head_last || (tag_avail && i_room));
+  assign beat_take = i_host_wvalid && o_host_wready;
+  assign alloc_take = beat_take && need_block;
+  assign store = beat_take && (head_owns_r || need_block) && !(head_last && reject);
+  assign accept = beat_take && head_last;
+  assign base_cur = head_owns_r ? head_base_r : block_base;
+  assign store_slot = base_cur | BUF_IDX_W'((start + beat_r[LINE_W-1:0]) & class_mask(size_class));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r      <= '0;
+      head_owns_r <= 1'b0;
+    end else if (beat_take) begin
+      beat_r <= head_last ? '0 : beat_r + 1'b1;
+      head_owns_r <= !head_last && (head_owns_r || alloc_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc_take) begin
+      head_base_r <= block_base;
+    end
+  end
+
+  bic_ram_1r1w #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(WBUF_BEATS)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_re   (stream_issue),
+      .i_raddr(stream_info.base | BUF_IDX_W'(stream_beat)),
+      .o_rdata(ram_rdata),
+      .i_we   (store),
+      .i_waddr(store_slot),
+      .i_wdata({i_host_wstrb, i_host_wdata})
+  );
+
+  // acceptance
+  always_comb begin
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      leader[tag] = busy_r[tag] && youngest_r[tag] && (info_r[tag].id == head.id);
+    end
+    new_blocked = 1'b0;
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      if (leader[tag] && !(b_load && b_tag == WTAG_W'(tag))) begin
+        new_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign o_acc_valid       = accept;
+  assign o_acc_reject      = reject;
+  assign o_acc_req.tag     = {1'b1, new_tag};
+  assign o_acc_req.write   = 1'b1;
+  assign o_acc_req.page    = page;
+  assign o_acc_req.line_lo = line_lo;
+  assign o_acc_req.line_hi = line_hi;
+  assign o_acc_err.cause   = cause;
+  assign o_acc_err.addr    = head.addr;
+  assign o_acc_err.id      = ERR_ID_W'(head.id);
+
+  // buffer blocks return after streaming, on an error completion, or on a late rejection
+  always_comb begin
+    free_valid[FREE_STREAM] = stream_done;
+    free_base[FREE_STREAM]  = stream_info.base;
+    free_class[FREE_STREAM] = stream_info.size_class;
+    free_valid[FREE_CPL]    = i_cpl_valid && owns_r[i_cpl_tag];
+    free_base[FREE_CPL]     = info_r[i_cpl_tag].block.base;
+    free_class[FREE_CPL]    = info_r[i_cpl_tag].block.size_class;
+    free_valid[FREE_REJECT] = accept && reject && head_owns_r;
+    free_base[FREE_REJECT]  = head_base_r;
+    free_class[FREE_REJECT] = size_class;
+  end
+
+  // grants in order, one burst streamed at a time
+  bic_fifo #(
+      .WIDTH(WTAG_W),
+      .DEPTH(WRITE_TAGS)
+  ) u_grant (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wgrant_valid),
+      .o_ready(grant_ready),
+      .i_data (i_wgrant_tag),
+      .o_valid(grant_valid),
+      .i_ready(stream_take),
+      .o_data (grant_tag),
+      .o_count(grant_count)
+  );
+
+  assign stream_take = !stream_valid_r && grant_valid;
+  assign stream_tag = stream_valid_r ? stream_tag_r : grant_tag;
+  assign stream_info = stream_valid_r ? stream_info_r : info_r[grant_tag].block;
+  assign stream_beat = stream_valid_r ? stream_beat_r : '0;
+  assign stream_issue = (stream_valid_r || grant_valid) &&
+      (32'(out_count) + 32'(land_r) < OUT_DEPTH);
+  assign stream_last = (stream_beat == stream_info.len);
+  assign stream_done = stream_issue && stream_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_valid_r <= 1'b0;
+      stream_beat_r  <= '0;
+      land_r         <= 1'b0;
+    end else begin
+      if (stream_take) begin
+        stream_valid_r <= !stream_done;
+        stream_beat_r  <= stream_issue ? LINE_W'(1) : '0;
+      end else if (stream_valid_r && stream_issue) begin
+        stream_valid_r <= !stream_last;
+        stream_beat_r  <= stream_beat_r + 1'b1;
+      end
+      land_r <= stream_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stream_take) begin
+      stream_tag_r  <= grant_tag;
+      stream_info_r <= info_r[grant_tag].block;
+    end
+  end
+
+  bic_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(land_r),
+      .o_ready(out_ready),
+      .i_data (ram_rdata),
+      .o_valid(out_valid),
+      .i_ready(i_wd_ready),
+      .o_data (out_head),
+      .o_count(out_count)
+  );
+
+  assign o_wd_valid  = out_valid;
+  assign o_wd_data   = out_head.data;
+  assign o_wd_strb   = out_head.strb;
+
+  // write responses, round robin over tags that are done and first of their ID
+  assign b_ready_vec = busy_r & done_r & ~blocked_r;
+
+  always_comb begin
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      b_upper[tag] = b_ready_vec[tag] && (WTAG_W'(tag) >= b_ptr_r);
+    end
+  end
+
+  bic_host_axi_prio #(
+      .WIDTH  (WRITE_TAGS),
+      .HIGHEST(1'b0)
+  ) u_b_upper (
+      .i_req  (b_upper),
+      .o_valid(b_upper_valid),
+      .o_index(b_upper_index)
+  );
+
+  bic_host_axi_prio #(
+      .WIDTH  (WRITE_TAGS),
+      .HIGHEST(1'b0)
+  ) u_b_any (
+      .i_req  (b_ready_vec),
+      .o_valid(b_any_valid),
+      .o_index(b_any_index)
+  );
+
+  assign b_tag  = b_upper_valid ? b_upper_index : b_any_index;
+  assign b_load = b_any_valid && (!bvalid_r || i_host_bready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      b_ptr_r  <= '0;
+    end else begin
+      if (b_load) begin
+        bvalid_r <= 1'b1;
+        b_ptr_r  <= b_tag + 1'b1;
+      end else if (i_host_bready) begin
+        bvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_load) begin
+      bid_r   <= info_r[b_tag].id;
+      bresp_r <= resp_r[b_tag];
+    end
+  end
+
+  assign o_host_bvalid = bvalid_r;
+  assign o_host_bid    = bid_r;
+  assign o_host_bresp  = bresp_r;
+
+  // tag flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r           <= '0;
+      blocked_r        <= '0;
+      youngest_r       <= '0;
+      follower_valid_r <= '0;
+      done_r           <= '0;
+      owns_r           <= '0;
+    end else begin
+      if (b_load) begin
+        busy_r[b_tag] <= 1'b0;
+        if (follower_valid_r[b_tag]) begin
+          blocked_r[follower_r[b_tag]] <= 1'b0;
+        end
+      end
+      if (i_cpl_valid) begin
+        done_r[i_cpl_tag] <= 1'b1;
+        owns_r[i_cpl_tag] <= 1'b0;
+      end
+      if (i_rsp_valid) begin
+        done_r[i_rsp_tag] <= 1'b1;
+      end
+      if (stream_done) begin
+        owns_r[stream_tag] <= 1'b0;
+      end
+      if (accept) begin
+        for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+          if (leader[tag]) begin
+            youngest_r[tag]       <= 1'b0;
+            follower_valid_r[tag] <= 1'b1;
+          end
+        end
+        busy_r[new_tag]           <= 1'b1;
+        blocked_r[new_tag]        <= new_blocked;
+        youngest_r[new_tag]       <= 1'b1;
+        follower_valid_r[new_tag] <= 1'b0;
+        done_r[new_tag]           <= reject;
+        owns_r[new_tag]           <= !reject;
+      end
+    end
+  end
+
+  // tag fields
+  always_ff @(posedge i_clk) begin
+    if (i_cpl_valid) begin
+      resp_r[i_cpl_tag] <= i_cpl_resp;
+    end
+    if (i_rsp_valid) begin
+      resp_r[i_rsp_tag] <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end
+    if (accept) begin
+      for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+        if (leader[tag]) begin
+          follower_r[tag] <= new_tag;
+        end
+      end
+      info_r[new_tag].id               <= head.id;
+      info_r[new_tag].block.base       <= base_cur;
+      info_r[new_tag].block.size_class <= size_class;
+      info_r[new_tag].block.len        <= head.len[LINE_W-1:0];
+      resp_r[new_tag]                  <= reject_resp;
+    end
+  end
+
+  assign o_idle = (busy_r == '0) && !bvalid_r && !stream_valid_r && !grant_valid && !land_r &&
+      !out_valid;
+
+`ifndef SYNTHESIS
+  logic [WRITE_TAGS-1:0] granted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      granted_r <= '0;
+    end else begin
+      if (i_wgrant_valid) begin
+        granted_r[i_wgrant_tag] <= 1'b1;
+      end
+      if (accept) begin
+        granted_r[new_tag] <= 1'b0;
+      end
+    end
+  end
+
+  int unsigned age_r[WRITE_TAGS];
+  int unsigned age_count_r;
+  logic older_same_id;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_count_r <= 0;
+    end else if (accept) begin
+      age_r[new_tag] <= age_count_r;
+      age_count_r <= age_count_r + 1;
+    end
+  end
+
+  always_comb begin
+    older_same_id = 1'b0;
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      if (busy_r[tag] && WTAG_W'(tag) != b_tag && info_r[tag].id == info_r[b_tag].id &&
+          age_r[tag] < age_r[b_tag]) begin
+        older_same_id = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_empty |->
+      (busy_r & owns_r) == '0 && !head_owns_r)
+  else $error("bic_host_axi_wr: buffered write without a buffer block");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !busy_r[new_tag])
+  else $error("bic_host_axi_wr: tag allocated twice");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> !older_same_id)
+  else $error("bic_host_axi_wr: B ahead of an older write of its ID");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_bvalid && !i_host_bready |=>
+      o_host_bvalid && $stable(
+      {o_host_bid, o_host_bresp}
+  ))
+  else $error("bic_host_axi_wr: B changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_host_wlast == head_last)
+  else $error("bic_host_axi_wr: WLAST does not match AWLEN");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgrant_valid |->
+      grant_ready && busy_r[i_wgrant_tag] && owns_r[i_wgrant_tag] && !granted_r[i_wgrant_tag] &&
+      !done_r[i_wgrant_tag])
+  else $error("bic_host_axi_wr: grant for a tag without buffered data");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |->
+      busy_r[i_rsp_tag] && granted_r[i_rsp_tag] && !owns_r[i_rsp_tag] && !done_r[i_rsp_tag])
+  else $error("bic_host_axi_wr: memory response for a tag not streamed");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |->
+      busy_r[i_cpl_tag] && !granted_r[i_cpl_tag] && !done_r[i_cpl_tag])
+  else $error("bic_host_axi_wr: completion of a tag not waiting for one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_r |-> out_ready)
+  else $error("bic_host_axi_wr: data queue overflow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(aw_count) <= AW_DEPTH &&
+      32'(grant_count) <= WRITE_TAGS)
+  else $error("bic_host_axi_wr: queue count beyond depth");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid && i_cpl_valid |->
+      i_rsp_tag != i_cpl_tag)
+  else $error("bic_host_axi_wr: two completions of one tag");
+`endif
+
+endmodule
