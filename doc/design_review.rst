@@ -1,0 +1,211 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and were given
+only the requirements and the plan. A second review of the plan followed. Each finding
+below is a concrete case that broke the plan, with its severity, the fix now in the design
+and the test or run that covers it. A finding whose unit is not built yet names the rule
+that the specification now holds and the planned test, marked as not yet run.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Two writes to different lines of one zero or cold page, one cycle apart, both read
+       the entry before either claims a migration, so two frames are taken and one leaks
+       (a cold extent is freed twice).
+     - corruption, leak
+     - A migration slot is claimed in stage 3 in the decision cycle and is seen by the
+       next stage 1 compare. Stage 3 compares the page against every slot again (see S2).
+     - ``zero_two_writes`` (top), ``hazard_claim_once`` (hazard unit)
+   * - O2
+     - A write parks on a zero-page fill, a read of the same line parks on the write, and
+       a second read of the same ID returns zeros but waits for the first read's response.
+       The commit drain waits on the second read, which waits on the first, which waits
+       on the write, which waits on the commit.
+     - hang
+     - Each tag has an access-done point separate from its response. Replays and the
+       commit drain wait only for access done.
+     - ``o2_drain_order`` (top), ``hazard_o2`` (hazard unit)
+   * - O3
+     - The zero-fill beats and the replayed host write to line 0 are both outstanding on
+       different IDs and the memory completes the host write first, so the zeros land on
+       top of it.
+     - corruption, double owner
+     - A copy phase ends at the B of its last write. A location is freed only after all
+       its writes have their B. A stack refill waits for the B of any spill to its line.
+     - ``zero_fill_race`` (top, reordering DRAM model)
+   * - O4
+     - A policy promotion stalls mid-block when the cap goes to zero and blocks every host
+       cold read, or a stream of host cold reads starves a write-triggered promotion.
+     - hang
+     - A decode job starts only with its whole input buffered and room at its
+       destination. Host jobs and promotions have their own history contexts, and
+       promotions that a host write waits on rank with host jobs by age.
+     - not built yet (cold tier)
+   * - O5
+     - A pointer-table block of about 126 sequences at one sequence per cycle puts the
+       last line of a cold read at about 170 cycles.
+     - target missed
+     - The decoder's output window completes up to two sequences per cycle.
+     - not built yet (cold tier)
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - With 16 frames and the reserve used up, a write to a cold page waits on a promotion
+       that can never be admitted, and the later responses of its ID wait behind it.
+     - hang
+     - A host-triggered migration that cannot get a frame is refused. Its waiting writes
+       get SLVERR and the allocation-failure interrupt.
+     - ``frame_exhaust`` (top)
+   * - L2
+     - A write waits on the promotion of a page whose stream is corrupt. The promotion
+       aborts and the write either stays parked or starts the same promotion again.
+     - hang
+     - Every request waiting on an aborted migration completes with SLVERR and is not
+       replayed. The aborted migration returns its new frame once its writes have their B.
+     - ``hazard_abort`` (hazard unit) for the pipeline rule; the corrupt-stream case is not
+       built yet
+   * - L3
+     - With the cap at zero, INIT and FLUSH never finish, and three capped policy
+       demotions pinned in one set leave a host zero-page fill no way to pin.
+     - hang
+     - INIT, FLUSH and allocator traffic are host class. A cap of zero stops new policy
+       migrations while those in flight finish in the host class. Policy migrations pin
+       at most two ways of a set, host-triggered ones a third.
+     - ``cap_zero`` (top), ``meta_pin_limits`` (metadata cache unit)
+   * - L4
+     - INIT during a promotion resets the bump pointer while the promotion still holds a
+       frame from it, so the frame is later given to a second page.
+     - corruption
+     - INIT and FLUSH are accepted only while ENABLE is clear and the block is idle.
+       Otherwise they are ignored and logged.
+     - ``cmd_while_busy`` (top)
+   * - L5
+     - A metadata write-back fails after the page's old extent was reused, so a later
+       miss reads the stale entry and returns another page's data with OKAY.
+     - corruption
+     - A write-back or spill BRESP error, or a refill RRESP error, puts the block in the
+       fatal state until INIT.
+     - ``meta_wb_error`` (metadata cache unit); top-level fatal test not yet written
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - At one sequence per cycle a pointer-table read takes about 170 cycles, and a host
+       read that arrives as a promotion block starts waits for the whole block.
+     - target missed
+     - Two sequences per cycle and a separate history context for host jobs. The 4-byte
+       match case is measured and listed if it misses.
+     - not built yet (cold tier)
+   * - B2
+     - With one 1 KB block buffer the compressor idles about 30 cycles per block and
+       reaches 6.5 input bytes per cycle.
+     - target missed
+     - A 2 KB ping-pong block buffer and hash valid bits in flops.
+     - not built yet (compressor)
+   * - B3
+     - A raw block starting at extent byte 300 covers 17 beats and can never fit a 16-beat
+       input slot, and a 3 KB extent at 0xA00 crosses a DRAM 4 KB boundary.
+     - hang
+     - 17-beat input slots, and fetches are split at 4 KB boundaries.
+     - split: ``mem_split`` (top, DRAM model checks every burst); input slots not built yet
+   * - B4
+     - Finding the lowest of 256 counts in one cycle takes about 5 ns.
+     - timing
+     - A candidate table in flops with a hint queue and a pipelined minimum tree.
+     - not built yet (policy)
+   * - B5
+     - Every access dirties the hotness field, so uniform traffic beyond the cache drops
+       well below 90% of port bandwidth.
+     - target missed beyond the cache
+     - The throughput target is measured over a footprint whose metadata stays in the
+       cache, and larger footprints are reported.
+     - ``perf_hot_random`` (top, both footprints printed)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A host write to a hot page is in flight with its B pending when a demotion of the
+       page is admitted. The demotion's frame read overtakes the write in memory, and the
+       commit then makes the stale copy the page's data.
+     - corruption
+     - A slot's drain set includes every request of the page issued before the slot
+       became visible, and a demotion's frame reads wait until that set is empty.
+     - pipeline rule: ``hazard_quiet_prior`` (hazard unit); demotion not built yet
+   * - S2
+     - Writes to lines 0 and 1 of a cold page enter stage 1 one cycle apart. The second
+       was compared before the first claimed its slot, so both claim a slot and the
+       extent is later freed twice.
+     - corruption
+     - Stage 3 compares the page with every slot, including one claimed in the previous
+       cycle, and parks on a match instead of claiming.
+     - ``zero_two_writes`` (top), ``hazard_claim_once`` (hazard unit)
+   * - S3
+     - A corrupt cold block delivers wrong lines to the read buffer before validation
+       rejects the block, so a read can return bad data with OKAY depending on timing.
+     - corruption
+     - A cold burst starts on R only after every block job it uses has been validated to
+       the end of its block, so the response is SLVERR whatever the timing.
+     - rule in the specification; not built yet (cold tier)
+   * - S4
+     - A capped policy promotion holds both decompressor input slots, so a host cold read
+       has nowhere to fetch and waits for the cap.
+     - hang
+     - Host jobs and promotions have separate input slots, so a policy promotion never
+       occupies a host slot.
+     - not built yet (cold tier)
+   * - S5
+     - A legal narrow INCR write of 256 beats fills the 128-beat write buffer before its
+       last beat, so it is never accepted and blocks every later write.
+     - hang
+     - AW is taken before its W data, and the beats of a rejected write are discarded as
+       they arrive. A rejected read needs no read buffer slots.
+     - ``narrow_long`` (top)
+   * - S6
+     - A text block of 113 sequences of 4 literals and a 5-byte match decodes at one
+       sequence per cycle, giving 167 cycles to the last line.
+     - target missed
+     - The output window is filled across sequence boundaries, carrying the rest of a run
+       into the next cycle, and the budget counts the input beats.
+     - not built yet (cold tier)

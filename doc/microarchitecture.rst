@@ -1,0 +1,153 @@
+Butternut-IMC microarchitecture
+===============================
+
+``bic_top`` holds the host port, the metadata cache, the migration engine, the space
+allocator, the memory port and the register block. Shared types, field layouts and widths
+are in ``bic_pkg``. The LZ4 decompressor (``bic_lz4_dec``) is built and tested as a unit
+and is not yet instantiated in ``bic_top``.
+
+Request pipeline
+----------------
+
+Every host request takes a tag at acceptance and enters one intake queue in acceptance
+order. The request pipeline in ``bic_host_pipe`` takes one operation per cycle from three
+sources, highest first: replays from the hazard table, metadata operations of the
+migration engine, and the intake queue. It has three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Host port
+     - Metadata cache
+   * - 1
+     - hazard compare of page, line range, direction and age against the 128 tag entries
+       and the 8 migration entries, registered as conflict and page-match vectors
+     - tag RAM read
+   * - 2
+     - park target chosen, conflicting requests parked
+     - way select, entry RAM read (or write for a migration commit), hotness read
+   * - 3
+     - decision, slot claim, dispatch to the memory port
+     - response, hotness update, miss allocation
+
+A table entry is written as its operation enters stage 1, so the stage 1 compare covers
+the operations in stages 2 and 3 without extra paths. A request counts as issued from the
+cycle it leaves stage 1. Stage 3 compares the page against every migration slot again,
+including a slot claimed in the previous cycle, and parks on a match instead of claiming.
+
+The hot-hit path is timed as follows. The host AR handshake is cycle 0, stage 1 is cycle 1,
+stage 3 drives the memory port request in cycle 3, and the memory port drives AR from its
+output register in cycle 4. The read data broadcast of the memory port is registered once,
+and the host port moves a beat from that register to its R output register in the next
+cycle, so read data reaches the host two cycles after the memory returns it.
+
+Parking and replay
+~~~~~~~~~~~~~~~~~~
+
+A parked request waits on exactly one event: another tag reaching access done, a metadata
+fill, a migration slot release, or a retry wake from the cache or the migration engine.
+Every park checks whether its event fires in the same cycle, so no wake-up is lost.
+Requests woken by one event are replayed oldest first through a two-level age selection.
+Same-line order does not depend on that choice, because every replay repeats the age-based
+compare against every entry that is not access done, parked entries included.
+
+Access done is the point at which the memory access of a request has finished: the last
+read beat delivered by the memory port, the memory B of a write, or the stage 3 completion
+of a zero read or an error. Replays and the commit drain wait for access done only, never
+for a response, because responses wait on per-ID order.
+
+Migration entries
+~~~~~~~~~~~~~~~~~
+
+Each of the eight migration slots has an entry in the hazard table with its page and a
+member set. When the slot becomes visible, the member set is every issued request of the
+page that is not access done, taken from the stage 1 page-match vector of the claiming
+operation and from direct compares for the operations in stages 1 and 2. Later requests
+of the page join the set as they leave stage 1. The migration engine sees the set empty on
+``quiet``. While the engine raises ``drain`` for the slot, new requests to the page park on
+the slot. A release wakes them, either to replay or to complete with SLVERR.
+
+Host AXI front end
+------------------
+
+``bic_host_axi`` takes AW into a four-entry queue before its W data, and takes W beats for
+the write at the head of that queue. The write and read buffers (128 beats each) are
+handed out in aligned blocks of the next power of two at or above the beat count, from a
+free bitmap whose lowest and highest free block of every size are registered each cycle.
+Blocks are freed out of order, so a parked request never blocks the others. Per-ID order
+is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. A
+hot read beat that arrives for the tag at the head of R goes straight from the memory
+port's broadcast register to the R output register. Rejected requests take a tag for
+ordering but no buffer space, and their beats are generated or discarded on the fly.
+
+Metadata cache
+--------------
+
+``bic_meta_cache`` holds 2,048 entries in 512 sets of 4 ways. Entries and tags are in
+one-port RAMs, one per way, because the macros have no write mask. Hotness fields are in a
+separate 1R1W array with a bypass for back-to-back updates of one set. Valid, dirty, pin
+and pending bits are flops. A miss invalidates its victim, marks it pending, writes back a
+dirty victim as one beat with a 16-byte strobe, and reads the 64-byte line that holds the
+entry once any write-back of the same page has its B. Entries are validated when they are
+filled, so validation is never on the stage 3 path. Fills and tag writes use bubbles that
+the cache requests on ``hold``.
+
+Memory port
+-----------
+
+``bic_mem_port`` arbitrates one AR and one AW per cycle. Requests are not registered on
+entry: arbitration feeds a skid buffer whose output register drives the channel. The host
+class always goes first, and round robin applies within a class. The migration class is
+limited by a token bucket of 128 tokens. Each direction has 64 IDs with registered lowest
+and highest free IDs. A request that crosses a 4 KB DRAM boundary takes two IDs and goes
+out as two bursts, and its sources see one request. W beats follow AW order through a
+queue of granted sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read source
+     - Write source
+     - Class
+   * - host port (hot reads)
+     - host port (hot writes)
+     - host
+   * - metadata cache (fills)
+     - metadata cache (write-backs)
+     - host
+   * - allocator (stack refills)
+     - allocator (stack spills)
+     - host
+   * -
+     - migration engine (zero-page fill)
+     - host, or migration for policy migrations
+   * -
+     - register block (INIT clear)
+     - host
+
+Space allocator
+---------------
+
+``bic_alloc`` has one pool unit per pool. Each caches 32 free pointers in flops, with
+stack position ``i`` in cache slot ``i mod 32``, so a DRAM stack line maps to one aligned
+half of the cache. A pool spills a line at 24 cached pointers and refills below 8. Each
+pool has one line operation in flight, and a spill holds the pool until its B, so a refill
+can never read a line before its spill has landed. Items never allocated come from a bump
+index.
+
+Migration engine
+----------------
+
+``bic_migrate`` runs eight slot state machines through the phases allocate, copy, drain,
+commit, unpin, free and release. The allocator, memory write, metadata operation and free
+ports are shared through round-robin arbiters with output registers. Two slots are kept
+for host-triggered migrations. A zero-page fill writes 64 zero beats as one burst, raises
+``drain`` at its B, and commits with one metadata write once the page is quiet.
+
+Register block
+--------------
+
+``bic_csr`` decodes APB with no wait state and registers the read data. The INIT clear
+engine writes the metadata region in bursts of up to 64 beats that never cross 4 KB. The
+error log and the 48-bit statistics counters are in ``bic_csr_log``.

@@ -1,0 +1,36 @@
+rtl/pkg/bic_pkg.sv
+rtl/common/bic_fifo.sv
+rtl/common/bic_skid.sv
+rtl/common/bic_rr_arb.sv
+rtl/common/bic_ram_1p.sv
+rtl/common/bic_ram_1r1w.sv
+rtl/host/bic_host_axi_prio.sv
+rtl/host/bic_host_axi_alloc.sv
+rtl/host/bic_host_axi_queue.sv
+rtl/host/bic_host_axi_check.sv
+rtl/host/bic_host_axi_rd.sv
+rtl/host/bic_host_axi_wr.sv
+rtl/host/bic_host_axi.sv
+rtl/host/bic_hazard_slots.sv
+rtl/host/bic_hazard_table.sv
+rtl/host/bic_host_pipe.sv
+rtl/host/bic_host_port.sv
+rtl/meta/bic_meta_check.sv
+rtl/meta/bic_meta_hot.sv
+rtl/meta/bic_meta_mshr.sv
+rtl/meta/bic_meta_wb.sv
+rtl/meta/bic_meta_fill.sv
+rtl/meta/bic_meta_cache.sv
+rtl/mem/bic_mem_arb.sv
+rtl/mem/bic_mem_ids.sv
+rtl/mem/bic_mem_cap.sv
+rtl/mem/bic_mem_rd.sv
+rtl/mem/bic_mem_wr.sv
+rtl/mem/bic_mem_port.sv
+rtl/alloc/bic_alloc_pool.sv
+rtl/alloc/bic_alloc.sv
+rtl/migrate/bic_migrate.sv
+rtl/csr/bic_csr_init.sv
+rtl/csr/bic_csr_log.sv
+rtl/csr/bic_csr.sv
+rtl/top/bic_top.sv
