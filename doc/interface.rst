@@ -51,7 +51,9 @@ The memory port is an AXI4 manager with 512-bit data, a 36-bit byte address and 
 Every burst is INCR with AxSIZE 6 (64 bytes) and starts on a 64-byte boundary. No burst
 crosses a 4 KB boundary. Every outstanding transfer has its own ID, so at most 64 reads and
 64 writes are outstanding and the block never relies on the order in which the memory
-answers. ``o_mem_rready`` and ``o_mem_bready`` are held high except during reset.
+answers. ``o_mem_rready`` and ``o_mem_bready`` are held high except during reset. The
+memory may return the beats of different read IDs interleaved and may complete
+transfers of different IDs in any order.
 
 .. list-table::
    :header-rows: 1
@@ -130,7 +132,8 @@ rejection takes effect at acceptance, in acceptance order.
      - SLVERR
      - ``DISABLED``
    * - AxSIZE is not 6, AxBURST is FIXED or reserved, a WRAP length is not 2, 4, 8 or 16
-       beats, or an INCR burst crosses a 4 KB boundary
+       beats, or an INCR burst crosses a 4 KB boundary (AXI forbids it, so the block
+       treats it as unsupported)
      - SLVERR
      - ``BURST``
    * - the page is at or beyond ``HOST_PAGES``
@@ -163,13 +166,21 @@ The ordering contract is:
   interleaved with another burst.
 * Reads and writes with the same ID are not ordered against each other at the response
   channels. Their data is ordered by acceptance as above.
+* A write of ``CTRL.ENABLE`` takes effect in the cycle after its APB access phase. A
+  request accepted in the same cycle as that access phase is judged with the old value.
 
 The block stalls AR, AW and W when it has no tag, read buffer space or write buffer space
-left. It holds at most 64 reads and 64 writes. The read buffer holds 128 beats, reserved at
-acceptance, and the write buffer 128 beats, so the sum of AxLEN+1 of the accepted and
-unanswered reads (and likewise writes) never exceeds 128. A write burst longer than the
-free write buffer space waits with WREADY low until space is released. Rejected requests
-use a tag but no buffer space.
+left. It has 64 read tags, 64 write tags, a read buffer of 128 beats reserved at
+acceptance and a write buffer of 128 beats. A read tag and its buffer space are released
+when the last beat of the response has entered the R output queue, and a write tag when
+its B has entered the B output register, so while RREADY or BREADY is held low up to four
+more requests of each direction can be accepted than the tags alone would allow. A write
+burst longer than the free write buffer space waits with WREADY low until space is
+released. Rejected requests use a tag but no buffer space.
+
+The low six bits of AxADDR are ignored, so the first beat of a burst covers its whole
+64-byte line, and a write changes exactly the bytes whose strobe is set. A write whose
+strobes are all clear is still a write: on a zero page it gives the page a frame.
 
 Responses
 ~~~~~~~~~
@@ -352,20 +363,21 @@ Software programs the layout, sets ``CMD.INIT`` and waits until ``STATUS.INIT_BU
 clear. INIT is accepted only while ``CTRL.ENABLE`` is clear and ``STATUS.IDLE`` is set.
 It checks the layout, writes zeros over the whole metadata region through the memory port,
 empties every free stack, sets every pool's bump index to zero, invalidates the metadata
-cache and clears the fatal state. INIT fails, sets ``STATUS.INIT_ERROR`` and leaves
-``STATUS.INITIALIZED`` clear when any of these holds:
+cache and clears the fatal state. INIT fails, sets ``STATUS.INIT_CFG_ERR`` (or ``STATUS.INIT_MEM_ERR`` for a memory
+error) and leaves ``STATUS.INITIALIZED`` clear when any of these holds:
 
 * ``HOST_PAGES`` is below 256 or above 2^26, or ``DRAM_PAGES`` below 256 or above 2^24;
 * ``POOL_BASE(0)`` is not a multiple of 8, or ``POOL_COUNT(0)`` is below 16;
 * a region (metadata, a pool, a stack) does not lie inside ``DRAM_PAGES x 8`` units;
 * a BRESP error occurs while the metadata region is cleared.
 
-``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set, and a write that sets
-it at another time is ignored. While ENABLE is clear, every new host request is rejected
+``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set and no command is busy.
+A write that sets it at another time is ignored and logged (cause ``CMD_REFUSED``). While ENABLE is clear, every new host request is rejected
 with SLVERR, requests already accepted finish, and no migration is started.
 
 FLUSH writes every dirty metadata entry back to DRAM and spills every cached free pointer to
-its stack. It is accepted under the same conditions as INIT. After FLUSH completes with the
+its stack. It is accepted under the same conditions as INIT, and only after an INIT has
+succeeded. A write that sets both command bits is refused. After FLUSH completes with the
 block idle, DRAM holds the whole metadata and free-list state as laid out above. A command
 that is not accepted is ignored, counted and logged (cause ``CMD_REFUSED``). Completion of
 INIT or FLUSH sets ``IRQ_STATUS.CMD_DONE``.
@@ -396,7 +408,11 @@ port, including the register port.
 Registers
 ---------
 
-Every register is 32 bits wide. Fields not listed read as zero and ignore writes. Access
+Every register is 32 bits wide. Fields not listed read as zero and ignore writes.
+``PSTRB`` is honoured per byte. The layout registers (``HOST_PAGES``, ``DRAM_PAGES``,
+``META_BASE``, ``POOL_BASE``, ``POOL_COUNT`` and ``STACK_BASE``) take writes only while
+``CTRL.ENABLE`` is clear and no command is busy, and ignore them otherwise. A write to a
+read-only register is ignored without an error. Access
 types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to start, reads
 0) and W1C (write 1 to clear).
 
@@ -427,7 +443,7 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
    * - 0x00C
      - ``STATUS``
      - 0 ``IDLE``, 1 ``INITIALIZED``, 2 ``INIT_BUSY``, 3 ``FLUSH_BUSY``, 4 ``FATAL``,
-       5 ``INIT_ERROR``, 6 ``ENABLED``
+       5 ``INIT_CFG_ERR``, 6 ``INIT_MEM_ERR``
      - RO
      - 0x1
    * - 0x010
@@ -484,7 +500,7 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - ``CAP_INTERVAL``
      - 15:0 interval in cycles (0 acts as 1)
      - RW
-     - 0
+     - 1
    * - 0x040 + 16c
      - ``POOL_BASE(c)``
      - 26:0 pointer of pool ``c`` (0 frames, 1 to 5 extent classes)
@@ -522,12 +538,13 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - 0
    * - 0x200 + 8n
      - ``STAT_LO(n)``
-     - 31:0 low word of statistics counter ``n``; a write of any value clears the counter
+     - 31:0 low word of statistics counter ``n``, a write of any value clears the counter
      - RW
      - 0
    * - 0x204 + 8n
      - ``STAT_HI(n)``
-     - 15:0 high bits of statistics counter ``n``
+     - 15:0 high bits of statistics counter ``n`` as latched by the last read of
+       ``STAT_LO(n)``
      - RO
      - 0
    * - 0x300
@@ -542,7 +559,7 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - 0
    * - 0x310
      - ``ERR_FIRST_INFO``
-     - 4:0 cause, 31:16 ID of the first error since the last clear
+     - 4:0 cause, 8 valid, 31:16 ID of the first error since the last clear
      - RO
      - 0
    * - 0x314
@@ -571,11 +588,20 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - RW
      - 0
 
-``OVERFLOW`` is set when an error arrives while the count is 0xFFFF. When several errors
+``OVERFLOW`` is set when errors arrive that would take the count past 0xFFFF. When several errors
 arrive in one cycle, all are counted, and the one from the lowest-numbered source is
-recorded. The error address is the host byte address of the request where there is one,
-and otherwise the DRAM byte address concerned (zero-extended). The ID is the host AXI ID
-of the request where there is one, and otherwise zero.
+recorded. The error address is the host byte address of the request where there is one
+(for a request answered after acceptance, the address of the first line of its line
+range), and otherwise the DRAM byte address concerned (zero-extended). The ID is the host AXI ID
+of the request where there is one, and otherwise zero, with these exceptions. A
+``CMD_REFUSED`` record carries in its ID bit 0 for INIT, bit 1 for FLUSH and bit 2 for a
+refused setting of ``CTRL.ENABLE``. An ``INIT_CFG`` record carries a mask of the failed
+checks: bit 0 host size, bit 1 DRAM size, bit 2 frame base alignment, bit 3 fewer than 16
+frames, bit 4 metadata region, bit 5 a pool region, bit 6 a free stack, bit 15 a BRESP
+error on the clear. A record of a migration carries the page address and, as ID, the
+migration slot. An allocation failure or a migration error is therefore logged once by the
+migration, and once more for every write that waited on it and is answered with SLVERR,
+with that request's address and ID.
 
 Error causes
 ~~~~~~~~~~~~
@@ -600,7 +626,8 @@ Error causes
      - a metadata entry fails validation (logged at the fill and at every access)
    * - 5
      - ``META_FILL``
-     - a metadata line read returns RRESP not OKAY
+     - a metadata line read returns RRESP not OKAY (logged at the fill and for every
+       request answered with SLVERR because of it)
    * - 6
      - ``HOST_MEM``
      - a host data transfer returns RRESP or BRESP not OKAY

@@ -129,6 +129,7 @@ module bic_csr
   // APB
   logic                             setup;
   logic                             access;
+  logic                             ready_r;
   logic                             write;
   logic                             read;
   logic       [     APB_DATA_W-1:0] write_mask;
@@ -185,8 +186,17 @@ module bic_csr
 
   assign setup       = i_apb_psel && !i_apb_penable;
   assign access      = i_apb_psel && i_apb_penable;
-  assign write       = access && i_apb_pwrite && !pslverr_r;
-  assign read        = access && !i_apb_pwrite;
+  assign write       = access && ready_r && i_apb_pwrite && !pslverr_r;
+  assign read        = access && ready_r && !i_apb_pwrite;
+
+  // no transfer completes while in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
   assign layout_open = !enable_r && (cmd_state_r == CMD_IDLE);
   assign all_idle    = i_host_idle && i_mig_idle && i_mem_idle && i_meta_idle && i_alloc_idle;
 
@@ -678,7 +688,7 @@ module bic_csr
   assign o_alloc_flush = flush_start_r;
   assign o_irq         = |(irq_status_r & irq_enable_r);
   assign o_apb_prdata  = prdata_r;
-  assign o_apb_pready  = 1'b1;
+  assign o_apb_pready  = ready_r;
   assign o_apb_pslverr = access && pslverr_r;
 
 `ifndef SYNTHESIS

@@ -35,6 +35,8 @@ module bic_host_axi
     output logic         [     DATA_W-1:0] o_host_rdata,
     output logic         [ AXI_RESP_W-1:0] o_host_rresp,
     output logic                           o_host_rlast,
+    input  logic         [      TAG_W-1:0] i_id_tag,
+    output logic         [       ID_W-1:0] o_id_of_tag,
     output logic                           o_iq_valid,
     output host_req_t                      o_iq,
     input  logic                           i_iq_ready,
@@ -111,6 +113,12 @@ module bic_host_axi
   assign rd_valid     = i_rd_valid && (i_rd_info.src == SRC_W'(RD_SRC_HOST));
   assign wr_rsp_valid = i_wr_rsp_valid && (i_wr_rsp.src == SRC_W'(WR_SRC_HOST));
 
+  // host id of a tag, for error records of the pipeline
+  logic [ID_W-1:0] rd_id_of_tag;
+  logic [ID_W-1:0] wr_id_of_tag;
+
+  assign o_id_of_tag = i_id_tag[TAG_W-1] ? wr_id_of_tag : rd_id_of_tag;
+
   bic_host_axi_wr #(
       .ID_W   (ID_W),
       .CLASS_W(CLASS_W)
@@ -152,6 +160,8 @@ module bic_host_axi
       .i_rsp_valid   (wr_rsp_valid),
       .i_rsp_tag     (i_wr_rsp.ctx[WTAG_W-1:0]),
       .i_rsp_err     (i_wr_rsp.err),
+      .i_id_tag      (i_id_tag[WTAG_W-1:0]),
+      .o_id_of_tag   (wr_id_of_tag),
       .o_idle        (wr_idle)
   );
 
@@ -187,6 +197,8 @@ module bic_host_axi
       .i_rd_valid    (rd_valid),
       .i_rd_info     (i_rd_info),
       .i_rd_data     (i_rd_data),
+      .i_id_tag      (i_id_tag[RTAG_W-1:0]),
+      .o_id_of_tag   (rd_id_of_tag),
       .o_idle        (rd_idle)
   );
 

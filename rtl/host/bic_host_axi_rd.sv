@@ -35,6 +35,8 @@ module bic_host_axi_rd
     input  mem_rd_info_t                   i_rd_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [     DATA_W-1:0] i_rd_data,
+    input  logic         [     RTAG_W-1:0] i_id_tag,
+    output logic         [       ID_W-1:0] o_id_of_tag,
     output logic                           o_idle
 );
 
@@ -499,6 +501,7 @@ module bic_host_axi_rd
       .o_count(out_count)
   );
 
+  assign o_id_of_tag = info_r[i_id_tag].id;
   assign o_host_rvalid = out_valid;
   assign o_host_rid    = out_head.id;
   assign o_host_rdata  = out_head.data;

@@ -44,6 +44,8 @@ module bic_host_axi_wr
     input  logic                        i_rsp_valid,
     input  logic      [     WTAG_W-1:0] i_rsp_tag,
     input  logic                        i_rsp_err,
+    input  logic      [     WTAG_W-1:0] i_id_tag,
+    output logic      [       ID_W-1:0] o_id_of_tag,
     output logic                        o_idle
 );
 
@@ -515,6 +517,7 @@ module bic_host_axi_wr
     end
   end
 
+  assign o_id_of_tag = info_r[i_id_tag].id;
   assign o_idle = (busy_r == '0) && !bvalid_r && !stream_valid_r && !grant_valid && !land_r &&
       !out_valid;
 

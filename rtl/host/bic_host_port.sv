@@ -110,6 +110,8 @@ module bic_host_port
   logic                       pipe_idle;
   logic [STATS-1:0]           axi_stat;
   logic [STATS-1:0]           pipe_stat;
+  err_rec_t                   pipe_err;
+  logic [ID_W-1:0]            pipe_err_host_id;
 
   // axi front end
   bic_host_axi #(
@@ -147,6 +149,8 @@ module bic_host_port
     .o_host_rdata  (o_host_rdata),
     .o_host_rresp  (o_host_rresp),
     .o_host_rlast  (o_host_rlast),
+    .i_id_tag      (pipe_err.id[TAG_W-1:0]),
+    .o_id_of_tag   (pipe_err_host_id),
     .o_iq_valid    (iq_valid),
     .o_iq          (iq),
     .i_iq_ready    (iq_ready),
@@ -227,9 +231,15 @@ module bic_host_port
     .i_mg_release_cause(i_mg_release_cause),
     .o_idle            (pipe_idle),
     .o_err_valid       (o_pipe_err_valid),
-    .o_err             (o_pipe_err),
+    .o_err             (pipe_err),
     .o_stat            (pipe_stat)
   );
+
+  // the pipeline records the tag, the log wants the host id
+  always_comb begin
+    o_pipe_err    = pipe_err;
+    o_pipe_err.id = ERR_ID_W'(pipe_err_host_id);
+  end
 
   assign o_idle = axi_idle & pipe_idle;
   assign o_stat = axi_stat | pipe_stat;

@@ -107,6 +107,7 @@ module bic_meta_cache
 
   // control
   logic                                       hold_r;
+  logic                                       hold_nxt;
   logic                                       init_done_r;
   logic                                       flush_done_r;
   logic                                       wake_r;
@@ -335,16 +336,19 @@ module bic_meta_cache
     end
   end
 
-  // a fill or a flush step needs a bubble in stage 1
+  // a fill or a flush step needs a bubble in stage 1; the pipeline loads its stage 1
+  // register a cycle ahead, so it is told of the bubble in the cycle before
+  assign hold_nxt = i_rst_n && !i_init && (fill_pending_nxt || flush_active_r || i_flush);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
       hold_r <= 1'b0;
     end else begin
-      hold_r <= fill_pending_nxt || flush_active_r || i_flush;
+      hold_r <= hold_nxt;
     end
   end
 
-  assign o_hold = hold_r;
+  assign o_hold = hold_nxt;
 
   // tag RAMs, written only by a fill
   for (genvar w = 0; w < META_WAYS; w++) begin : g_tag
@@ -679,7 +683,7 @@ module bic_meta_cache
   assign fill_err_valid = fill_apply && (s2_err_r || s2_bad_r);
   assign fill_err.cause = s2_err_r ? ERR_META_FILL : ERR_META;
   assign fill_err.addr = {s2_page_r, {PAGE_OFS_W{1'b0}}};
-  assign fill_err.id = ERR_ID_W'(s2_mshr_r);
+  assign fill_err.id = '0;
 
   // a pin counted for stage 3 that did not happen may have caused a refusal
   assign conservative_wake = (s3_exclude != '0) && (s2_kind_r == KIND_REQ) && !i_s3_pin;

@@ -620,7 +620,7 @@ module bic_migrate
   else $error("bic_migrate: policy claim into the host reserve");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_claim_valid && i_claim_kind == MIG_KIND_ZFILL |-> i_claim_entry == '0)
+      i_claim_valid && i_claim_kind == MIG_KIND_ZFILL |-> i_claim_entry.tier == TIER_ZERO)
   else $error("bic_migrate: zero-page fill claimed for a page that is not zero");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

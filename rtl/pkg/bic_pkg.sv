@@ -1,3 +1,5 @@
+// the package holds the constants of every unit, and no build uses all of them
+/* verilator lint_off UNUSEDPARAM */
 package bic_pkg;
 
   // port widths
@@ -408,3 +410,4 @@ package bic_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

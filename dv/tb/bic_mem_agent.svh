@@ -1,0 +1,386 @@
+class mem_read_txn;
+  int unsigned id;
+  bit [35:0] addr;
+  int unsigned len;
+  longint ready_cycle;
+  int unsigned beat;
+endclass
+
+class mem_write_txn;
+  int unsigned id;
+  bit [35:0] addr;
+  int unsigned len;
+  line_t data[$];
+  strobe_t strobe[$];
+  bit last_seen[$];
+  longint aw_cycle;
+  longint wlast_cycle;
+  longint ready_cycle;
+  bit [1:0] resp;
+endclass
+
+class mem_range;
+  longint unsigned low;
+  longint unsigned high;
+  string name;
+  function new(longint unsigned low, longint unsigned high, string name);
+    this.low = low;
+    this.high = high;
+    this.name = name;
+  endfunction
+endclass
+
+class mem_agent;
+  virtual bic_mem_if vif;
+
+  mem_read_txn reads[$];
+  mem_read_txn read_active;
+  bit read_presented;
+  mem_write_txn write_fill[$];
+  mem_write_txn writes[$];
+  mem_write_txn write_active;
+  bit write_presented;
+  line_t orphan_data[$];
+  strobe_t orphan_strobe[$];
+  bit orphan_last[$];
+  longint orphan_last_cycle;
+  bit read_id_busy[MEM_IDS];
+  bit write_id_busy[MEM_IDS];
+  int unsigned r_gap;
+
+  // knobs
+  int unsigned latency = DRAM_LATENCY;
+  int unsigned extra_percent;
+  int unsigned extra_max = 40;
+  int unsigned long_burst_extra;
+  int unsigned write_extra;
+  int unsigned ar_ready_percent = 100;
+  int unsigned aw_ready_percent = 100;
+  int unsigned w_ready_percent = 100;
+  int unsigned r_gap_percent;
+  bit reorder = 1;
+  longint unsigned dram_bytes;
+
+  mem_range regions[$];
+  mem_range read_errors[$];
+  mem_range write_errors[$];
+  mem_range watch;
+
+  // statistics
+  longint ar_count;
+  longint aw_count;
+  longint r_beats;
+  longint w_beats;
+  longint watch_reads;
+  longint watch_writes;
+  int unsigned reads_outstanding;
+  int unsigned writes_outstanding;
+  int unsigned read_errors_sent;
+  int unsigned write_errors_sent;
+
+  // previous cycle, for stability checks
+  bit prev_arvalid;
+  bit prev_arready;
+  bit [5:0] prev_arid;
+  bit [35:0] prev_araddr;
+  bit [7:0] prev_arlen;
+  bit prev_awvalid;
+  bit prev_awready;
+  bit [5:0] prev_awid;
+  bit [35:0] prev_awaddr;
+  bit [7:0] prev_awlen;
+  bit prev_wvalid;
+  bit prev_wready;
+  line_t prev_wdata;
+  strobe_t prev_wstrb;
+  bit prev_wlast;
+  longint out_of_reset_cycle;
+
+  function new(virtual bic_mem_if vif);
+    this.vif = vif;
+  endfunction
+
+  function automatic void reset();
+    reads.delete();
+    read_active = null;
+    read_presented = 0;
+    write_fill.delete();
+    writes.delete();
+    write_active = null;
+    write_presented = 0;
+    orphan_data.delete();
+    orphan_strobe.delete();
+    orphan_last.delete();
+    for (int i = 0; i < MEM_IDS; i++) begin
+      read_id_busy[i] = 0;
+      write_id_busy[i] = 0;
+    end
+    reads_outstanding = 0;
+    writes_outstanding = 0;
+    prev_arvalid = 0;
+    prev_awvalid = 0;
+    prev_wvalid = 0;
+    out_of_reset_cycle = 64'h7fff_ffff_ffff_ffff;
+    vif.arready = 0;
+    vif.awready = 0;
+    vif.wready = 0;
+    vif.rvalid = 0;
+    vif.bvalid = 0;
+  endfunction
+
+  function automatic void add_region(longint unsigned low, longint unsigned bytes, string name);
+    mem_range range = new(low, low + bytes, name);
+    regions.push_back(range);
+  endfunction
+
+  function automatic void inject_read_error(longint unsigned low, longint unsigned bytes);
+    mem_range range = new(low, low + bytes, "read error");
+    read_errors.push_back(range);
+  endfunction
+
+  function automatic void inject_write_error(longint unsigned low, longint unsigned bytes);
+    mem_range range = new(low, low + bytes, "write error");
+    write_errors.push_back(range);
+  endfunction
+
+  function automatic void set_watch(longint unsigned low, longint unsigned bytes);
+    watch = new(low, low + bytes, "watch");
+    watch_reads = 0;
+    watch_writes = 0;
+  endfunction
+
+  function automatic void clear_errors();
+    read_errors.delete();
+    write_errors.delete();
+  endfunction
+
+  function automatic bit in_ranges(mem_range ranges[$], longint unsigned addr);
+    foreach (ranges[i]) if (addr >= ranges[i].low && addr < ranges[i].high) return 1;
+    return 0;
+  endfunction
+
+  function automatic longint extra_delay(int unsigned len);
+    longint delay = 0;
+    if (extra_percent > 0 && percent_roll() < extra_percent) delay = $urandom_range(extra_max, 1);
+    if (len >= 15) delay += long_burst_extra;
+    return delay;
+  endfunction
+
+  function automatic void check_burst(string channel, bit [5:0] id, bit [35:0] addr, bit [7:0] len, bit [2:0] size,
+                                      bit [1:0] burst);
+    longint unsigned last = longint'(addr) + 64 * (longint'(len) + 1) - 1;
+    if (size != 3'd6) tb_error($sformatf("memory %s size %0d", channel, size));
+    if (burst != BURST_INCR) tb_error($sformatf("memory %s burst type %0d", channel, burst));
+    if (addr[5:0] != 0) tb_error($sformatf("memory %s address %h not line aligned", channel, addr));
+    if ((longint'(addr) >> 12) != (last >> 12))
+      tb_error($sformatf("memory %s address %h len %0d crosses 4 KB", channel, addr, len));
+    if (last >= dram_bytes) tb_error($sformatf("memory %s address %h len %0d beyond DRAM size", channel, addr, len));
+    for (longint unsigned a = addr; a <= last; a += 64)
+      if (!in_ranges(regions, a)) begin
+        tb_error($sformatf("memory %s id %0d address %h outside every configured region", channel, id, a));
+        break;
+      end
+    if (watch != null && longint'(addr) <= watch.high - 1 && last >= watch.low) begin
+      if (channel == "AR") watch_reads++;
+      else watch_writes++;
+    end
+  endfunction
+
+  function automatic void complete_write(mem_write_txn txn);
+    txn.resp = RESP_OKAY;
+    foreach (txn.last_seen[i])
+      if (txn.last_seen[i] != (i == txn.len))
+        tb_error($sformatf("memory write id %0d beat %0d has WLAST %0d", txn.id, i, txn.last_seen[i]));
+    for (int i = 0; i <= txn.len; i++)
+      if (in_ranges(write_errors, longint'(txn.addr) + 64 * i)) txn.resp = RESP_SLVERR;
+    txn.ready_cycle = (txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle) + latency +
+        extra_delay(txn.len) + write_extra;
+    writes.push_back(txn);
+  endfunction
+
+  function automatic void sample();
+    bit out_of_reset = cycle >= out_of_reset_cycle;
+
+    if (out_of_reset && (!vif.rready || !vif.bready)) tb_error("memory RREADY or BREADY low outside reset");
+    if (prev_arvalid && !prev_arready &&
+        (!vif.arvalid || vif.arid != prev_arid || vif.araddr != prev_araddr || vif.arlen != prev_arlen))
+      tb_error("memory AR dropped or changed while stalled");
+    if (prev_awvalid && !prev_awready &&
+        (!vif.awvalid || vif.awid != prev_awid || vif.awaddr != prev_awaddr || vif.awlen != prev_awlen))
+      tb_error("memory AW dropped or changed while stalled");
+    if (prev_wvalid && !prev_wready &&
+        (!vif.wvalid || vif.wdata != prev_wdata || vif.wstrb != prev_wstrb || vif.wlast != prev_wlast))
+      tb_error("memory W dropped or changed while stalled");
+    prev_arvalid = vif.arvalid;
+    prev_arready = vif.arready;
+    prev_arid = vif.arid;
+    prev_araddr = vif.araddr;
+    prev_arlen = vif.arlen;
+    prev_awvalid = vif.awvalid;
+    prev_awready = vif.awready;
+    prev_awid = vif.awid;
+    prev_awaddr = vif.awaddr;
+    prev_awlen = vif.awlen;
+    prev_wvalid = vif.wvalid;
+    prev_wready = vif.wready;
+    prev_wdata = vif.wdata;
+    prev_wstrb = vif.wstrb;
+    prev_wlast = vif.wlast;
+
+    // completions first, so an ID may be reused in the cycle its last transfer completes
+
+    // a write reaches the DRAM store only at its B
+    if (vif.bvalid && vif.bready) begin
+      mem_write_txn txn = write_active;
+      if (trace) tb_note($sformatf("mem B id %0d addr %h resp %0d, data of beat 0 %h", txn.id, txn.addr, txn.resp,
+                                   txn.data[0][127:0]));
+      if (txn.resp == RESP_OKAY)
+        for (int i = 0; i <= txn.len; i++) dram_write_line(longint'(txn.addr) + 64 * i, txn.data[i], txn.strobe[i]);
+      else write_errors_sent++;
+      write_id_busy[txn.id] = 0;
+      write_active = null;
+      write_presented = 0;
+      writes_outstanding--;
+    end
+
+    if (vif.rvalid && vif.rready) begin
+      r_beats++;
+      if (trace) tb_note($sformatf("mem R id %0d addr %h beat %0d resp %0d data %h", read_active.id,
+                                   longint'(read_active.addr) + 64 * read_active.beat, read_active.beat, vif.rresp,
+                                   vif.rdata[127:0]));
+      read_presented = 0;
+      if (++read_active.beat == read_active.len + 1) begin
+        read_id_busy[read_active.id] = 0;
+        read_active = null;
+        reads_outstanding--;
+      end
+    end
+
+    if (vif.arvalid && vif.arready) begin
+      mem_read_txn txn = new();
+      check_burst("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst);
+      if (read_id_busy[vif.arid]) tb_error($sformatf("memory read id %0d reused while outstanding", vif.arid));
+      read_id_busy[vif.arid] = 1;
+      txn.id = vif.arid;
+      txn.addr = vif.araddr;
+      txn.len = vif.arlen;
+      txn.ready_cycle = cycle + latency + extra_delay(txn.len);
+      reads.push_back(txn);
+      if (trace) tb_note($sformatf("mem AR id %0d addr %h len %0d", txn.id, txn.addr, txn.len));
+      ar_count++;
+      reads_outstanding++;
+    end
+
+    if (vif.awvalid && vif.awready) begin
+      mem_write_txn txn = new();
+      check_burst("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst);
+      if (write_id_busy[vif.awid]) tb_error($sformatf("memory write id %0d reused while outstanding", vif.awid));
+      write_id_busy[vif.awid] = 1;
+      txn.id = vif.awid;
+      txn.addr = vif.awaddr;
+      txn.len = vif.awlen;
+      txn.aw_cycle = cycle;
+      aw_count++;
+      if (trace) tb_note($sformatf("mem AW id %0d addr %h len %0d", txn.id, txn.addr, txn.len));
+      writes_outstanding++;
+      while (orphan_data.size() > 0 && txn.data.size() <= txn.len) begin
+        txn.data.push_back(orphan_data.pop_front());
+        txn.strobe.push_back(orphan_strobe.pop_front());
+        txn.last_seen.push_back(orphan_last.pop_front());
+      end
+      if (txn.data.size() == txn.len + 1) begin
+        txn.wlast_cycle = orphan_last_cycle;
+        complete_write(txn);
+      end else begin
+        write_fill.push_back(txn);
+      end
+    end
+
+    if (vif.wvalid && vif.wready) begin
+      w_beats++;
+      if (trace) tb_note($sformatf("mem W strobe %h last %0d data %h", vif.wstrb, vif.wlast, vif.wdata[127:0]));
+      if (write_fill.size() > 0) begin
+        mem_write_txn txn = write_fill[0];
+        txn.data.push_back(vif.wdata);
+        txn.strobe.push_back(vif.wstrb);
+        txn.last_seen.push_back(vif.wlast);
+        if (txn.data.size() == txn.len + 1) begin
+          txn.wlast_cycle = cycle;
+          void'(write_fill.pop_front());
+          complete_write(txn);
+        end
+      end else begin
+        orphan_data.push_back(vif.wdata);
+        orphan_strobe.push_back(vif.wstrb);
+        orphan_last.push_back(vif.wlast);
+        orphan_last_cycle = cycle;
+      end
+    end
+
+  endfunction
+
+  function automatic int pick(longint now, bit from_writes);
+    int chosen = -1;
+    int eligible = 0;
+    int size = from_writes ? writes.size() : reads.size();
+    for (int i = 0; i < size; i++) begin
+      longint ready = from_writes ? writes[i].ready_cycle : reads[i].ready_cycle;
+      if (ready <= now) begin
+        eligible++;
+        if (chosen < 0 || (reorder && $urandom_range(eligible - 1, 0) == 0)) chosen = i;
+      end
+    end
+    return chosen;
+  endfunction
+
+  function automatic void present_read_beat();
+    line_t data;
+    longint unsigned addr = longint'(read_active.addr) + 64 * read_active.beat;
+    bit error = in_ranges(read_errors, addr);
+    dram_read_line(addr, data);
+    vif.rid = 6'(read_active.id);
+    vif.rdata = error ? random_line() : data;
+    vif.rresp = error ? RESP_SLVERR : RESP_OKAY;
+    vif.rlast = read_active.beat == read_active.len;
+    if (error) read_errors_sent++;
+    read_presented = 1;
+  endfunction
+
+  // negedge: drive the next cycle, taking read data from the store when it is sent
+  function automatic void drive();
+    longint now = cycle + 1;
+
+    vif.arready = ar_ready_percent >= 100 || percent_roll() < ar_ready_percent;
+    vif.awready = aw_ready_percent >= 100 || percent_roll() < aw_ready_percent;
+    vif.wready = w_ready_percent >= 100 || percent_roll() < w_ready_percent;
+
+    if (!read_presented) begin
+      if (read_active == null) begin
+        int index = pick(now, 0);
+        if (index >= 0) begin
+          read_active = reads[index];
+          reads.delete(index);
+          present_read_beat();
+        end
+      end else if (r_gap > 0) begin
+        r_gap--;
+      end else begin
+        present_read_beat();
+      end
+      if (read_presented && r_gap_percent > 0 && percent_roll() < r_gap_percent) r_gap = $urandom_range(3, 1);
+    end
+    vif.rvalid = read_presented;
+
+    if (!write_presented) begin
+      int index = pick(now, 1);
+      if (index >= 0) begin
+        write_active = writes[index];
+        writes.delete(index);
+        vif.bid = 6'(write_active.id);
+        vif.bresp = write_active.resp;
+        write_presented = 1;
+      end
+    end
+    vif.bvalid = write_presented;
+  endfunction
+endclass

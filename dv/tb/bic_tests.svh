@@ -1,0 +1,1076 @@
+class bic_test;
+  bic_env env;
+  host_agent host;
+  mem_agent mem;
+  apb_agent apb;
+  bic_layout layout;
+  bit finished;
+  int unsigned error_percent;
+
+  function new(bic_env env);
+    this.env = env;
+    host = env.host;
+    mem = env.mem;
+    apb = env.apb;
+    layout = env.layout;
+  endfunction
+
+  // transaction helpers
+
+  function automatic host_txn make_write(bit [37:0] addr, int unsigned len = 0, int unsigned burst = BURST_INCR,
+                                         int id = -1, bit partial = 0);
+    host_txn txn = new();
+    txn.write = 1;
+    txn.addr = addr;
+    txn.len = len;
+    txn.burst = burst;
+    txn.id = id < 0 ? $urandom_range(15, 0) : id;
+    for (int i = 0; i <= len; i++) begin
+      txn.data.push_back(random_line());
+      txn.strobe.push_back(partial ? {$urandom(), $urandom()} : '1);
+    end
+    return txn;
+  endfunction
+
+  function automatic host_txn make_read(bit [37:0] addr, int unsigned len = 0, int unsigned burst = BURST_INCR,
+                                        int id = -1);
+    host_txn txn = new();
+    txn.write = 0;
+    txn.addr = addr;
+    txn.len = len;
+    txn.burst = burst;
+    txn.id = id < 0 ? $urandom_range(15, 0) : id;
+    return txn;
+  endfunction
+
+  function automatic bit [37:0] line_addr(longint unsigned page, int unsigned line);
+    return 38'(page * 4096 + line * 64);
+  endfunction
+
+  task automatic wait_txn(host_txn txn);
+    while (!txn.done && !txn.dropped && !stop_requested) @(posedge env.host_vif.clk);
+  endtask
+
+  task automatic write_now(bit [37:0] addr, int unsigned len = 0, int unsigned burst = BURST_INCR, int id = -1);
+    host_txn txn = make_write(addr, len, burst, id);
+    host.submit(txn);
+    wait_txn(txn);
+  endtask
+
+  task automatic read_now(bit [37:0] addr, int unsigned len = 0, int unsigned burst = BURST_INCR, int id = -1);
+    host_txn txn = make_read(addr, len, burst, id);
+    host.submit(txn);
+    wait_txn(txn);
+  endtask
+
+  function automatic host_txn random_txn(longint unsigned page_low, int unsigned pages, int unsigned write_percent,
+                                         int unsigned max_len = 63, int unsigned ids = 16,
+                                         int unsigned lines = 64);
+    longint unsigned page = page_low + $urandom_range(pages - 1, 0);
+    int unsigned len;
+    int unsigned line;
+    int unsigned burst = BURST_INCR;
+    bit write = percent_roll() < write_percent;
+    int unsigned roll = percent_roll();
+    host_txn txn;
+    if (roll < 25 && max_len >= 1 && lines >= 2) begin
+      int unsigned beats = 2 << $urandom_range(3, 0);
+      while (beats > max_len + 1 || beats > lines) beats = beats / 2;
+      len = beats - 1;
+      burst = BURST_WRAP;
+      line = $urandom_range(lines / beats - 1, 0) * beats + $urandom_range(beats - 1, 0);
+    end else begin
+      roll = percent_roll();
+      if (roll < 50 || max_len == 0) len = 0;
+      else if (roll < 75) len = $urandom_range(3, 1);
+      else if (roll < 90) len = $urandom_range(15, 4);
+      else len = $urandom_range(63, 16);
+      if (len > max_len) len = max_len;
+      if (len > lines - 1) len = lines - 1;
+      line = $urandom_range(lines - 1 - len, 0);
+    end
+    if (write) txn = make_write(line_addr(page, line), len, burst, $urandom_range(ids - 1, 0), percent_roll() < 20);
+    else txn = make_read(line_addr(page, line), len, burst, $urandom_range(ids - 1, 0));
+
+    // unsupported bursts and addresses beyond the host size, mixed into good traffic on purpose
+    if (error_percent > 0 && percent_roll() < error_percent) begin
+      case ($urandom_range(2, 0))
+        0: txn.size = $urandom_range(5, 0);
+        1: txn.burst = BURST_FIXED;
+        default: txn.addr = line_addr(layout.host_pages + $urandom_range(1000, 0), line);
+      endcase
+    end
+    return txn;
+  endfunction
+
+  task automatic random_traffic(int unsigned count, longint unsigned page_low, int unsigned pages,
+                                int unsigned write_percent, int unsigned max_len = 63, int unsigned window = 96,
+                                int unsigned ids = 16, int unsigned lines = 64);
+    for (int unsigned i = 0; i < count && !stop_requested; i++) begin
+      while (host.pending >= window && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(random_txn(page_low, pages, write_percent, max_len, ids, lines));
+    end
+    env.wait_host_idle();
+  endtask
+
+  // writes one line of every page in a range, many in flight
+  task automatic materialize(longint unsigned page_low, int unsigned pages, int unsigned window = 96);
+    for (int unsigned i = 0; i < pages && !stop_requested; i++) begin
+      while (host.pending >= window && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(make_write(line_addr(page_low + i, $urandom_range(63, 0)), 0, BURST_INCR, $urandom_range(63, 0)));
+    end
+    env.wait_host_idle();
+  endtask
+
+  function automatic void busy_knobs();
+    host.gap_percent = 30;
+    host.rready_percent = 70;
+    host.bready_percent = 70;
+    mem.extra_percent = 30;
+    mem.ar_ready_percent = 80;
+    mem.aw_ready_percent = 80;
+    mem.w_ready_percent = 80;
+    mem.r_gap_percent = 10;
+  endfunction
+
+  function automatic void quiet_knobs();
+    host.gap_percent = 0;
+    host.rready_percent = 100;
+    host.bready_percent = 100;
+    mem.extra_percent = 0;
+    mem.ar_ready_percent = 100;
+    mem.aw_ready_percent = 100;
+    mem.w_ready_percent = 100;
+    mem.r_gap_percent = 0;
+    mem.reorder = 0;
+  endfunction
+
+  task automatic expect_reg(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, string what);
+    bit [31:0] data;
+    apb.read(addr, data);
+    if ((data & mask) != (value & mask)) tb_error($sformatf("%s: register %h is %h, expected %h under mask %h", what,
+                                                             addr, data, value, mask));
+  endtask
+
+  task automatic read_stat(int n, output longint unsigned value);
+    bit [31:0] low;
+    bit [31:0] high;
+    apb.read(REG_STAT_LO + 12'(8 * n), low);
+    apb.read(REG_STAT_HI + 12'(8 * n), high);
+    value = {high[15:0], low};
+  endtask
+
+  task automatic expect_last_error(int cause, int unsigned id, bit [37:0] addr, string what, bit check_addr = 1);
+    bit [31:0] info;
+    bit [31:0] low;
+    bit [31:0] high;
+    apb.read(REG_ERR_LAST_INFO, info);
+    apb.read(REG_ERR_LAST_ADDR_LO, low);
+    apb.read(REG_ERR_LAST_ADDR_HI, high);
+    if (info[4:0] != 5'(cause) || info[31:16] != 16'(id) || (check_addr && {high[5:0], low} != addr))
+      tb_error($sformatf("%s: last error cause %0d id %0d addr %h, expected cause %0d id %0d addr %h", what, info[4:0],
+                         info[31:16], {high[5:0], low}, cause, id, addr));
+  endtask
+
+  // for records whose ID and address the specification leaves open
+  task automatic expect_last_cause(int cause, string what);
+    bit [31:0] info;
+    apb.read(REG_ERR_LAST_INFO, info);
+    if (info[4:0] != 5'(cause)) tb_error($sformatf("%s: last error cause %0d, expected %0d", what, info[4:0], cause));
+  endtask
+
+  task automatic check_txn_resp(host_txn txn, bit [1:0] resp, string what);
+    foreach (txn.resp_seen[i])
+      if (txn.resp_seen[i] != resp) begin
+        tb_error($sformatf("%s: %s response %0d, expected %0d", what, txn.describe(), txn.resp_seen[i], resp));
+        break;
+      end
+  endtask
+
+  // dispatch
+
+  task automatic run(string name);
+    case (name)
+      "smoke": smoke();
+      "hot_directed": hot_directed();
+      "hot_random": hot_random();
+      "zero_page": zero_page();
+      "zero_two_writes": zero_two_writes();
+      "zero_fill_race": zero_fill_race();
+      "rw_collide": rw_collide();
+      "meta_miss_many": meta_miss_many();
+      "meta_writeback": meta_writeback();
+      "full_tags": full_tags();
+      "frame_exhaust": frame_exhaust();
+      "cap_zero": cap_test(0);
+      "cap_unlimited": cap_test(1);
+      "cmd_while_busy": cmd_while_busy();
+      "reset_mid_traffic": reset_mid_traffic();
+      "reset_first_cycle": reset_first_cycle();
+      "o2_drain_order": o2_drain_order();
+      "err_burst": err_burst();
+      "narrow_long": narrow_long();
+      "mem_error": mem_error();
+      "meta_fill_error": meta_fill_error();
+      "fatal_wb": fatal_wb();
+      "mem_split": mem_split();
+      "demote_write_race": demote_write_race();
+      "regs_header": regs_header();
+      "regs_access": regs_access();
+      "init_bad_layout": init_bad_layout();
+      "perf_latency": perf_latency();
+      "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
+      "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+    finished = 1;
+  endtask
+
+  // tests
+
+  task automatic smoke();
+    layout.place(1024, 64);
+    env.start();
+    write_now(line_addr(1, 0));
+    read_now(line_addr(1, 0));
+    write_now(line_addr(2, 4), 3);
+    read_now(line_addr(2, 5), 3, BURST_WRAP);
+    read_now(line_addr(3, 0), 7);
+    env.flush_and_check();
+  endtask
+
+  task automatic hot_directed();
+    layout.place(1024, 64);
+    env.start();
+    for (int page = 1; page <= 4; page++) write_now(line_addr(page, 0), 63, BURST_INCR, page);
+    for (int page = 1; page <= 4; page++) begin
+      for (int len = 0; len < 64; len += 7) read_now(line_addr(page, 63 - len), len);
+      for (int beats = 2; beats <= 16; beats *= 2)
+        for (int line = 0; line < 64; line += 5) read_now(line_addr(page, line), beats - 1, BURST_WRAP);
+    end
+    for (int i = 0; i < 64; i++) begin
+      host_txn txn = make_write(line_addr(1 + i % 4, $urandom_range(60, 0)), $urandom_range(3, 0), BURST_INCR, -1, 1);
+      host.submit(txn);
+    end
+    env.wait_host_idle();
+    for (int page = 1; page <= 4; page++) read_now(line_addr(page, 0), 63);
+    for (int i = 0; i < 200; i++) host.submit(random_txn(1, 4, 50, 15, 4));
+    env.wait_host_idle();
+    env.flush_and_check();
+  endtask
+
+  task automatic hot_random();
+    layout.place(2048, 256);
+    env.start();
+    materialize(40, 96);
+    busy_knobs();
+    error_percent = 3;
+    random_traffic(1500, 40, 96, 50);
+    env.flush_and_check();
+    random_traffic(1500, 30, 120, 60);
+    env.flush_and_check();
+  endtask
+
+  task automatic zero_page();
+    longint unsigned meta;
+    layout.place(1024, 64);
+    env.start();
+    meta = longint'(layout.meta_base) * 512;
+    mem.set_watch(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+    for (int page = 10; page < 20; page++) begin
+      read_now(line_addr(page, 0), 63);
+      read_now(line_addr(page, 9), 7, BURST_WRAP);
+    end
+    if (mem.watch_reads != 0 || mem.watch_writes != 0) tb_error("reads of zero pages touched the frame pool");
+
+    // with the entries cached, the metadata lines of these pages are not touched either
+    mem.set_watch(meta + 10 * 16, 10 * 16);
+    for (int page = 10; page < 20; page++) for (int i = 0; i < 4; i++) read_now(line_addr(page, $urandom_range(63, 0)));
+    if (mem.watch_reads != 0 || mem.watch_writes != 0)
+      tb_error("reads of zero pages with cached entries accessed their metadata");
+
+    // first writes, then the rest of each page still reads as zero
+    for (int page = 10; page < 20; page++) write_now(line_addr(page, page), 0, BURST_INCR, -1);
+    for (int page = 10; page < 20; page++) read_now(line_addr(page, 0), 63);
+    for (int page = 20; page < 30; page++) write_now(line_addr(page, 5), 3, BURST_WRAP);
+    for (int page = 20; page < 30; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  // two or more writes to different lines of one zero page close together start exactly one fill
+  task automatic zero_two_writes();
+    bit [31:0] free_count;
+    layout.place(1024, 256);
+    env.start();
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int i = 0; i < 16; i++) begin
+        longint unsigned page = 100 + gap * 16 + i;
+        if (i % 2 == 0) read_now(line_addr(page, 9));
+        host.submit(make_write(line_addr(page, 0), 0, BURST_INCR, 1));
+        env.wait_cycles(gap);
+        host.submit(make_write(line_addr(page, 1), 0, BURST_INCR, 2));
+        if (i % 4 == 3) host.submit(make_write(line_addr(page, 2), 0, BURST_INCR, 3));
+        env.wait_host_idle();
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      for (int line = 0; line < 4; line++) host.submit(make_write(line_addr(200 + i, line * 3), 0, BURST_INCR, line));
+      env.wait_host_idle();
+    end
+    for (int page = 100; page < 216; page++) read_now(line_addr(page, 0), 3);
+    env.flush_and_check();
+    apb.read(REG_FREE_COUNT, free_count);
+    if (free_count != bm_free_frames())
+      tb_error($sformatf("free frames %0d after 80 pages were written, expected %0d", free_count, bm_free_frames()));
+  endtask
+
+  // the fill's zero beats are held back in memory while the replayed host writes are short
+  task automatic zero_fill_race();
+    layout.place(1024, 128);
+    env.start();
+    mem.long_burst_extra = 150;
+    mem.reorder = 1;
+    for (int page = 300; page < 340; page++) begin
+      if (page % 2 == 0) read_now(line_addr(page, 20));
+      for (int line = 0; line < 4; line++) host.submit(make_write(line_addr(page, line), 0, BURST_INCR, line + page % 3));
+      host.submit(make_read(line_addr(page, 0), 3, BURST_WRAP, 7));
+      if (page % 4 == 0) env.wait_host_idle();
+    end
+    env.wait_host_idle();
+    mem.long_burst_extra = 0;
+    for (int page = 300; page < 340; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  task automatic rw_collide();
+    layout.place(1024, 64);
+    env.start();
+    busy_knobs();
+    host.gap_percent = 10;
+    materialize(5, 2);
+    random_traffic(2500, 5, 2, 50, 3, 64, 8, 4);
+    random_traffic(800, 7, 1, 50, 1, 64, 8, 2);
+    env.flush_and_check();
+  endtask
+
+  // pages that share a cache set evict each other, and bursts of requests land on a missing entry
+  task automatic meta_miss_many();
+    layout.place(16384, 512);
+    env.start();
+    busy_knobs();
+    for (int k = 0; k < 16; k++) write_now(line_addr(7 + 512 * k, 0));
+    for (int round = 0; round < 48 && !stop_requested; round++) begin
+      longint unsigned page = 7 + 512 * (round % 16);
+      for (int i = 0; i < 40; i++) host.submit(random_txn(page, 1, 50, 3, 16));
+      if (round % 4 == 3) env.wait_host_idle();
+    end
+    env.wait_host_idle();
+
+    // more than 2,048 pages, mostly zero-page reads so that the run stays short
+    for (int i = 0; i < 3000 && !stop_requested; i++) begin
+      longint unsigned page = 1000 + i;
+      while (host.pending >= 96) @(posedge env.host_vif.clk);
+      if (i % 16 == 0) host.submit(make_write(line_addr(page, i % 64)));
+      else host.submit(make_read(line_addr(page, i % 64), $urandom_range(3, 0)));
+    end
+    env.wait_host_idle();
+    for (int i = 0; i < 3000; i += 16) read_now(line_addr(1000 + i, i % 64));
+    env.flush_and_check();
+  endtask
+
+  // one dirty entry is evicted and refilled while its write-back is held in memory
+  task automatic meta_writeback();
+    layout.place(4096, 64);
+    env.start();
+    for (int round = 0; round < 6; round++) begin
+      longint unsigned page = 33 + round;
+      write_now(line_addr(page, 3), 1);
+      mem.write_extra = round % 2 ? 200 : 0;
+      for (int k = 1; k <= 4; k++) host.submit(make_read(line_addr(page + 512 * k, 0)));
+      env.wait_host_idle();
+      read_now(line_addr(page, 3), 1);
+      write_now(line_addr(page, 4));
+      for (int k = 1; k <= 4; k++) host.submit(make_read(line_addr(page + 512 * k, 1)));
+      host.submit(make_read(line_addr(page, 4)));
+      host.submit(make_write(line_addr(page, 5)));
+      host.submit(make_read(line_addr(page, 3), 2));
+      env.wait_host_idle();
+      mem.write_extra = 0;
+    end
+    env.flush_and_check();
+  endtask
+
+  // responses held back until the tags and buffers fill, then released
+  task automatic full_tags();
+    layout.place(1024, 64);
+    env.start();
+    materialize(1, 8);
+    for (int pass = 0; pass < 3; pass++) begin
+      int unsigned read_len = pass == 0 ? 0 : (pass == 1 ? 3 : 15);
+      int unsigned write_len = pass == 0 ? 0 : (pass == 1 ? 1 : 63);
+      host.hold_responses = 1;
+      for (int i = 0; i < 80; i++) host.submit(make_read(line_addr(1 + i % 8, 0), read_len, BURST_INCR, i % 5));
+      for (int i = 0; i < (pass == 2 ? 4 : 80); i++)
+        host.submit(make_write(line_addr(1 + i % 8, 0), write_len, BURST_INCR, i % 3));
+      env.wait_cycles(1500);
+      tb_note($sformatf("pass %0d: %0d reads and %0d writes accepted while responses are held", pass,
+                        host.reads_accepted, host.writes_accepted));
+      if (host.reads_accepted == 0 || host.writes_accepted == 0) tb_error("nothing accepted while responses are held");
+      last_progress = cycle;
+      host.hold_responses = 0;
+      env.wait_host_idle();
+    end
+    busy_knobs();
+    host.rready_percent = 5;
+    host.bready_percent = 5;
+    random_traffic(400, 1, 8, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // the frame pool runs dry above the reserve
+  task automatic frame_exhaust();
+    host_txn first;
+    host_txn second;
+    longint unsigned refusals;
+    layout.place(256, 16);
+    layout.frame_reserve = 2;
+    env.start();
+    apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_ALLOC_FAIL);
+    for (int page = 0; page < 14; page++) write_now(line_addr(page, page));
+    if (apb.vif.irq) tb_error("IRQ high before the pool ran dry");
+    expect_reg(REG_FREE_COUNT, '1, 2, "free frames at the reserve");
+
+    first = make_write(line_addr(14, 0), 0, BURST_INCR, 1);
+    host.submit(first);
+    wait_txn(first);
+    if (first.resp_seen.size() == 0 || first.resp_seen[0] != RESP_SLVERR) tb_error("write without a frame did not fail");
+    env.wait_cycles(4);
+    if (!apb.vif.irq) tb_error("IRQ not raised on allocation failure");
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL, 32'(1) << IRQ_ALLOC_FAIL, "ALLOC_FAIL");
+    expect_last_cause(CAUSE_ALLOC, "allocation failure");
+    apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL);
+    env.wait_cycles(2);
+    if (apb.vif.irq) tb_error("IRQ still high after ALLOC_FAIL was cleared");
+
+    // back-to-back writes to one page both fail, and the page still reads as zero
+    first = make_write(line_addr(15, 0), 0, BURST_INCR, 2);
+    second = make_write(line_addr(15, 1), 0, BURST_INCR, 3);
+    host.submit(first);
+    host.submit(second);
+    host.submit(make_read(line_addr(15, 0), 1, BURST_INCR, 4));
+    env.wait_host_idle();
+    read_now(line_addr(14, 0), 63);
+    for (int page = 0; page < 14; page++) write_now(line_addr(page, 63 - page));
+    for (int page = 0; page < 14; page++) read_now(line_addr(page, 0), 63);
+    read_stat(STAT_ALLOC_REFUSED, refusals);
+    if (refusals == 0) tb_error("allocation refusal counter is zero");
+    expect_reg(REG_FREE_COUNT, '1, 32'(bm_free_frames()), "free frames after the failures");
+    env.flush_and_check();
+  endtask
+
+  task automatic cap_test(bit unlimited);
+    layout.place(2048, 256);
+    layout.cap = unlimited ? 32'h8000_0000 : 32'h0;
+    layout.cap_interval = 16;
+    env.start();
+    busy_knobs();
+    random_traffic(1500, 64, 160, 50, 15);
+    env.flush_and_check();
+    random_traffic(600, 200, 40, 70, 15);
+    env.flush_and_check();
+  endtask
+
+  // INIT and FLUSH are refused while traffic is in flight or the block is not idle
+  task automatic cmd_while_busy();
+    host_txn reads[$];
+    host_txn writes[$];
+    bit [31:0] status;
+    bit [31:0] irq;
+    bit [31:0] count_before;
+    bit [31:0] count_after;
+    layout.place(1024, 128);
+    env.start();
+    materialize(1, 32);
+    busy_knobs();
+
+    // enabled and busy
+    for (int i = 0; i < 200; i++) host.submit(random_txn(1, 32, 50, 7));
+    env.wait_cycles(100);
+    apb.read(REG_ERR_COUNT, count_before);
+    apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE);
+    apb.write(REG_CMD, 32'(1) << CMD_INIT);
+    apb.read(REG_STATUS, status);
+    if (status[ST_INIT_BUSY]) tb_error("INIT accepted while enabled");
+    expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_INIT, 0, "INIT while enabled", 0);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    apb.read(REG_STATUS, status);
+    if (status[ST_FLUSH_BUSY]) tb_error("FLUSH accepted while enabled");
+    apb.read(REG_ERR_COUNT, count_after);
+    if (count_after[15:0] < count_before[15:0] + 2) tb_error("refused commands were not counted");
+    env.wait_host_idle();
+
+    // disabled but not idle: responses held so that accepted requests stay outstanding
+    quiet_knobs();
+    host.hold_responses = 1;
+    for (int i = 0; i < 8; i++) begin
+      host_txn txn = make_read(line_addr(1 + i, 0), 3);
+      reads.push_back(txn);
+      host.submit(txn);
+      txn = make_write(line_addr(1 + i, 8), 1);
+      writes.push_back(txn);
+      host.submit(txn);
+    end
+    env.wait_cycles(200);
+    foreach (reads[i]) if (!reads[i].accepted) tb_error("read not accepted while responses are held");
+    foreach (writes[i]) if (!writes[i].accepted) tb_error("write not accepted while responses are held");
+    env.set_enable(0);
+    apb.read(REG_STATUS, status);
+    if (status[ST_IDLE]) tb_error("STATUS.IDLE set with requests outstanding");
+    apb.write(REG_CMD, 32'(1) << CMD_INIT);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    env.wait_cycles(50);
+    apb.read(REG_STATUS, status);
+    if (status[ST_INIT_BUSY] || status[ST_FLUSH_BUSY]) tb_error("command accepted while not idle");
+    apb.read(REG_IRQ_STATUS, irq);
+    if (irq[IRQ_CMD_DONE]) tb_error("CMD_DONE set by a refused command");
+    expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_FLUSH, 0, "FLUSH while not idle", 0);
+    last_progress = cycle;
+    host.hold_responses = 0;
+    env.wait_host_idle();
+
+    // requests while disabled are rejected and change nothing
+    for (int page = 1; page < 5; page++) begin
+      host_txn txn = make_write(line_addr(page, 8), 1);
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, "write while disabled");
+      writes.push_back(txn);
+    end
+    expect_last_error(CAUSE_DISABLED, writes[$].id, line_addr(4, 8), "write while disabled");
+    env.set_enable(1);
+    for (int page = 1; page < 33; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  task automatic reset_mid_traffic();
+    layout.place(1024, 128);
+    for (int round = 0; round < 3; round++) begin
+      env.start();
+      materialize(1, 16);
+      busy_knobs();
+      for (int i = 0; i < 400; i++) host.submit(random_txn(1, 40, 50, 15));
+      env.wait_cycles($urandom_range(1500, 200));
+      tb_note($sformatf("reset with %0d requests pending", host.pending));
+      env.pulse_reset($urandom_range(6, 2));
+      env.wait_cycles($urandom_range(5, 0));
+      quiet_knobs();
+    end
+    env.start();
+    busy_knobs();
+    random_traffic(600, 1, 40, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // a host request and an APB access in the first cycle after reset ends
+  task automatic reset_first_cycle();
+    host_txn read;
+    host_txn write;
+    bit [31:0] data;
+    bit slverr;
+    layout.place(1024, 64);
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        env.start();
+        materialize(1, 8);
+        busy_knobs();
+        for (int i = 0; i < 100; i++) host.submit(random_txn(1, 8, 50, 7));
+        env.wait_cycles(300);
+      end
+      @(negedge env.host_vif.clk);
+      env.host_vif.rst_n = 0;
+      env.reset();
+      apb.reset();
+      repeat (4) @(negedge env.host_vif.clk);
+      quiet_knobs();
+      read = make_read(line_addr(1, 0), 1, BURST_INCR, 5);
+      write = make_write(line_addr(1, 0), 0, BURST_INCR, 6);
+      host.submit(read);
+      host.submit(write);
+      env.host_vif.rst_n = 1;
+      env.drive();
+      apb.transfer(0, REG_ID, 0, data, slverr, 1);
+      if (slverr || data != ID_VALUE) tb_error($sformatf("ID read in the first cycle after reset: %h, error %0d", data,
+                                                          slverr));
+      wait_txn(read);
+      wait_txn(write);
+      check_txn_resp(read, RESP_SLVERR, "read in the first cycle after reset");
+      check_txn_resp(write, RESP_SLVERR, "write in the first cycle after reset");
+      expect_reg(REG_STATUS, 32'h7f, 32'h1, "STATUS after reset");
+      expect_reg(REG_CAP, '1, 32'h8000_0000, "CAP after reset");
+    end
+    env.start();
+    busy_knobs();
+    random_traffic(300, 1, 8, 50, 7);
+    env.flush_and_check();
+  endtask
+
+  // a write parks on a fill, a read of its line on the write, and a second read of the same ID gets zeros
+  task automatic o2_drain_order();
+    layout.place(1024, 64);
+    env.start();
+    for (int i = 0; i < 24; i++) begin
+      longint unsigned page = 50 + i;
+      if (i % 2 == 0) read_now(line_addr(page, 30));
+      host.rready_percent = i % 3 == 0 ? 30 : 100;
+      host.submit(make_write(line_addr(page, 0), 0, BURST_INCR, 1));
+      host.submit(make_read(line_addr(page, 0), 0, BURST_INCR, 2));
+      host.submit(make_read(line_addr(page, 5), i % 4 == 1 ? 3 : 0, BURST_INCR, 2));
+      if (i % 3 == 2) host.submit(make_read(line_addr(page, 0), 1, BURST_WRAP, 2));
+      env.wait_host_idle();
+    end
+    host.rready_percent = 100;
+    env.flush_and_check();
+  endtask
+
+  // unsupported bursts and addresses beyond the host size are rejected without effect
+  task automatic err_burst();
+    host_txn txn;
+    longint unsigned rejected_before;
+    longint unsigned rejected_after;
+    int unsigned expected = 0;
+    layout.place(1024, 64);
+    env.start();
+    materialize(1, 4);
+    read_stat(STAT_REJECTED, rejected_before);
+    for (int write = 0; write < 2; write++) begin
+      for (int kind = 0; kind < 9; kind++) begin
+        bit [37:0] addr = line_addr(1 + kind % 4, 8);
+        int unsigned len = 0;
+        int unsigned size = 6;
+        int unsigned burst = BURST_INCR;
+        bit [1:0] resp = RESP_SLVERR;
+        int cause = CAUSE_BURST;
+        case (kind)
+          0: size = 2;
+          1: begin
+            size = 5;
+            len = 1;
+          end
+          2: burst = BURST_FIXED;
+          3: burst = 3;
+          4: begin
+            burst = BURST_WRAP;
+            len = 2;
+          end
+          5: begin
+            burst = BURST_WRAP;
+            len = 31;
+            addr = line_addr(2, 0);
+          end
+          6: begin
+            addr = line_addr(3, 60);
+            len = 7;
+          end
+          7: begin
+            addr = line_addr(layout.host_pages, 0);
+            resp = RESP_DECERR;
+            cause = CAUSE_RANGE;
+          end
+          default: begin
+            addr = 38'h3f_ffff_ffc0;
+            resp = RESP_DECERR;
+            cause = CAUSE_RANGE;
+          end
+        endcase
+        txn = write ? make_write(addr, len, burst, 9 + kind) : make_read(addr, len, burst, 9 + kind);
+        txn.size = size;
+        host.submit(txn);
+        if (kind % 3 == 0) host.submit(random_txn(1, 4, 50, 3));
+        wait_txn(txn);
+        check_txn_resp(txn, resp, "rejected burst");
+        if (!write && txn.beats_seen != len + 1) tb_error($sformatf("%s answered with %0d beats", txn.describe(),
+                                                                    txn.beats_seen));
+        expected++;
+        env.wait_host_idle();
+        expect_last_error(cause, 9 + kind, addr, txn.describe());
+      end
+    end
+    read_stat(STAT_REJECTED, rejected_after);
+    if (rejected_after - rejected_before != expected)
+      tb_error($sformatf("rejection counter moved by %0d, expected %0d", rejected_after - rejected_before, expected));
+    for (int page = 1; page < 5; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  // a legal narrow burst longer than the write buffer is rejected, not hung
+  task automatic narrow_long();
+    layout.place(1024, 64);
+    env.start();
+    materialize(1, 4);
+    for (int i = 0; i < 4; i++) begin
+      host_txn txn = make_write(line_addr(1 + i, 16 * (i % 4)), 255, BURST_INCR, 3);
+      txn.size = 2;
+      host.submit(txn);
+      host.submit(make_write(line_addr(1 + i, 1), 0, BURST_INCR, 4));
+      txn = make_read(line_addr(1 + i, 16 * (i % 4)), 255, BURST_INCR, 3);
+      txn.size = 2;
+      host.submit(txn);
+      host.submit(make_read(line_addr(1 + i, 1), 0, BURST_INCR, 4));
+      if (i == 2) begin
+        txn = make_write(line_addr(2, 0), 255, BURST_INCR, 5);
+        txn.size = 0;
+        host.submit(txn);
+      end
+    end
+    env.wait_host_idle();
+    busy_knobs();
+    random_traffic(200, 1, 4, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // memory errors on the data of a hot page
+  task automatic mem_error();
+    host_txn txn;
+    longint unsigned frame;
+    layout.place(1024, 64);
+    env.start();
+    write_now(line_addr(9, 0), 63);
+    env.flush_and_check();
+    frame = longint'(bm_dram_entry_loc(9)) * 512;
+    mem.inject_read_error(frame + 3 * 64, 64);
+    txn = make_read(line_addr(9, 0), 7, BURST_INCR, 2);
+    txn.check_resp = 0;
+    host.submit(txn);
+    wait_txn(txn);
+    foreach (txn.resp_seen[i])
+      if (txn.resp_seen[i] != (i == 3 ? RESP_SLVERR : RESP_OKAY))
+        tb_error($sformatf("read with a memory error on beat 3: beat %0d response %0d", i, txn.resp_seen[i]));
+    expect_last_error(CAUSE_HOST_MEM, 2, line_addr(9, 0), "read memory error");
+    mem.clear_errors();
+
+    mem.inject_write_error(frame + 5 * 64, 64);
+    txn = make_write(line_addr(9, 5), 0, BURST_INCR, 3);
+    txn.check_resp = 0;
+    txn.poison_on_error = 1;
+    host.submit(txn);
+    wait_txn(txn);
+    if (txn.resp_seen.size() == 0 || txn.resp_seen[0] != RESP_SLVERR) tb_error("write with a memory error got OKAY");
+    expect_last_error(CAUSE_HOST_MEM, 3, line_addr(9, 5), "write memory error");
+    mem.clear_errors();
+    read_now(line_addr(9, 0), 63);
+    write_now(line_addr(9, 5));
+    read_now(line_addr(9, 0), 63);
+    busy_knobs();
+    random_traffic(200, 8, 4, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // a metadata fill error fails the requests parked on it and leaves the entry uncached
+  task automatic meta_fill_error();
+    host_txn txn;
+    longint unsigned entry;
+    layout.place(1024, 64);
+    entry = longint'(layout.meta_base) * 512 + 40 * 16;
+    env.start();
+    mem.inject_read_error(entry & ~64'h3f, 64);
+    txn = make_read(line_addr(40, 0), 0, BURST_INCR, 1);
+    txn.force_error = 1;
+    host.submit(txn);
+    wait_txn(txn);
+    expect_last_error(CAUSE_META_FILL, 1, line_addr(40, 0), "metadata fill error");
+    txn = make_write(line_addr(40, 1), 0, BURST_INCR, 2);
+    txn.force_error = 1;
+    host.submit(txn);
+    wait_txn(txn);
+    mem.clear_errors();
+    read_now(line_addr(40, 0), 3);
+    write_now(line_addr(40, 1));
+    read_now(line_addr(40, 0), 3);
+    env.flush_and_check();
+  endtask
+
+  // a write-back error puts the block in the fatal state until INIT
+  task automatic fatal_wb();
+    host_txn txn;
+    bit [31:0] status;
+    longint unsigned entry;
+    layout.place(4096, 64);
+    env.start();
+    write_now(line_addr(70, 0));
+    entry = longint'(layout.meta_base) * 512 + 70 * 16;
+    mem.inject_write_error(entry & ~64'h3f, 64);
+    for (int k = 1; k <= 7; k++) begin
+      txn = make_read(line_addr(70 + 512 * k, 0));
+      txn.allow_error = 1;
+      host.submit(txn);
+    end
+    env.wait_host_idle();
+    env.wait_cycles(200);
+    apb.read(REG_STATUS, status);
+    if (!status[ST_FATAL]) tb_error("STATUS.FATAL not set after a write-back error");
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_FATAL, 32'(1) << IRQ_FATAL, "IRQ FATAL");
+    bm_set_fatal(1);
+    for (int i = 0; i < 8; i++) host.submit(random_txn(70, 2, 50, 3));
+    env.wait_host_idle();
+    mem.clear_errors();
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    env.init_block();
+    apb.read(REG_STATUS, status);
+    if (status[ST_FATAL]) tb_error("INIT did not clear the fatal state");
+    env.set_enable(1);
+    busy_knobs();
+    random_traffic(200, 60, 20, 50, 7);
+    env.flush_and_check();
+  endtask
+
+  // regions placed across 4 KB boundaries; the DRAM model checks every burst
+  task automatic mem_split();
+    layout.place(4096 + 768, 512);
+    env.start();
+    materialize(0, 300);
+    busy_knobs();
+    random_traffic(600, 0, 300, 50, 63);
+    env.flush_and_check();
+  endtask
+
+  // host writes race a demotion's frame reads; write B held long so that a copy read could overtake it
+  task automatic demote_write_race();
+    layout.place(1024, 64, 64);
+    layout.frame_low_wm = 64;
+    layout.frame_high_wm = 64;
+    layout.demote_threshold = 4;
+    layout.epoch_len = 200;
+    env.strict_tier = 0;
+    env.start();
+    materialize(1, 16);
+    busy_knobs();
+    mem.write_extra = 60;
+    random_traffic(800, 1, 16, 60, 3);
+    mem.write_extra = 0;
+    env.wait_cycles(2000);
+    for (int page = 1; page < 17; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  // registers
+
+  task automatic regs_header();
+    struct {
+      string name;
+      int value;
+    } expected[$];
+    expected = '{'{"ID", REG_ID}, '{"CTRL", REG_CTRL}, '{"CMD", REG_CMD}, '{"STATUS", REG_STATUS},
+                 '{"HOST_PAGES", REG_HOST_PAGES}, '{"DRAM_PAGES", REG_DRAM_PAGES}, '{"META_BASE", REG_META_BASE},
+                 '{"FRAME_RESERVE", REG_FRAME_RESERVE}, '{"FRAME_LOW_WM", REG_FRAME_LOW_WM},
+                 '{"FRAME_HIGH_WM", REG_FRAME_HIGH_WM}, '{"EXT_LOW_WM", REG_EXT_LOW_WM},
+                 '{"EPOCH_LEN", REG_EPOCH_LEN}, '{"THRESH", REG_THRESH}, '{"CAP", REG_CAP},
+                 '{"CAP_INTERVAL", REG_CAP_INTERVAL}, '{"POOL_BASE", REG_POOL_BASE},
+                 '{"POOL_COUNT", REG_POOL_COUNT}, '{"STACK_BASE", REG_STACK_BASE},
+                 '{"FREE_COUNT", REG_FREE_COUNT}, '{"STACK_DEPTH", REG_STACK_DEPTH}, '{"BUMP", REG_BUMP},
+                 '{"CACHED", REG_CACHED}, '{"POOL_STRIDE", 16}, '{"STAT_LO", REG_STAT_LO},
+                 '{"STAT_HI", REG_STAT_HI}, '{"STAT_STRIDE", 8}, '{"ERR_COUNT", REG_ERR_COUNT},
+                 '{"ERR_CLEAR", REG_ERR_CLEAR}, '{"ERR_FIRST_INFO", REG_ERR_FIRST_INFO},
+                 '{"ERR_FIRST_ADDR_LO", REG_ERR_FIRST_ADDR_LO}, '{"ERR_FIRST_ADDR_HI", REG_ERR_FIRST_ADDR_HI},
+                 '{"ERR_LAST_INFO", REG_ERR_LAST_INFO}, '{"IRQ_STATUS", REG_IRQ_STATUS},
+                 '{"IRQ_ENABLE", REG_IRQ_ENABLE}, '{"ID_VALUE", ID_VALUE}, '{"STATUS_IDLE", 1 << ST_IDLE},
+                 '{"STATUS_INITIALIZED", 1 << ST_INITIALIZED}, '{"STATUS_INIT_BUSY", 1 << ST_INIT_BUSY},
+                 '{"STATUS_FLUSH_BUSY", 1 << ST_FLUSH_BUSY}, '{"STATUS_FATAL", 1 << ST_FATAL},
+                 '{"STATUS_INIT_CFG_ERR", 1 << ST_INIT_CFG_ERR}, '{"STATUS_INIT_MEM_ERR", 1 << ST_INIT_MEM_ERR},
+                 '{"REFUSED_ENABLE", 1 << REFUSED_ENABLE}, '{"ERR_INIT_CFG", CAUSE_INIT_CFG},
+                 '{"IRQ_ALLOC_FAIL", 1 << IRQ_ALLOC_FAIL}, '{"IRQ_ERROR", 1 << IRQ_ERROR},
+                 '{"IRQ_FATAL", 1 << IRQ_FATAL}, '{"IRQ_CMD_DONE", 1 << IRQ_CMD_DONE},
+                 '{"IRQ_DECODE", 1 << IRQ_DECODE}, '{"ERR_ALLOC", CAUSE_ALLOC},
+                 '{"ERR_FATAL_STATE", CAUSE_FATAL_STATE}, '{"STAT_HOST_ERR", STAT_REJECTED}};
+    foreach (expected[i])
+      if (regs_header_value(expected[i].name) != expected[i].value)
+        tb_error($sformatf("register header %s is %h, the specification gives %h", expected[i].name,
+                           regs_header_value(expected[i].name), expected[i].value));
+  endtask
+
+  // reset values, field widths, access types and unmapped addresses
+  task automatic regs_access();
+    struct {
+      bit [11:0] addr;
+      bit [31:0] mask;
+    } rw[$];
+    bit [11:0] unmapped[$];
+    bit [31:0] data;
+    bit slverr;
+    expect_reg(REG_ID, '1, ID_VALUE, "ID");
+    expect_reg(REG_CTRL, '1, 0, "CTRL reset");
+    expect_reg(REG_STATUS, 32'h7f, 32'h1, "STATUS reset");
+    expect_reg(REG_CAP, '1, 32'h8000_0000, "CAP reset");
+    expect_reg(REG_IRQ_STATUS, '1, 0, "IRQ_STATUS reset");
+    expect_reg(REG_ERR_COUNT, '1, 0, "ERR_COUNT reset");
+    rw = '{'{REG_HOST_PAGES, 32'h07ff_ffff}, '{REG_DRAM_PAGES, 32'h01ff_ffff}, '{REG_META_BASE, 32'h07ff_ffff},
+           '{REG_FRAME_RESERVE, 32'h0fff_ffff}, '{REG_FRAME_LOW_WM, 32'h0fff_ffff},
+           '{REG_FRAME_HIGH_WM, 32'h0fff_ffff}, '{REG_EXT_LOW_WM, 32'h0fff_ffff}, '{REG_EPOCH_LEN, 32'hffff_ffff},
+           '{REG_THRESH, 32'h0000_3f3f}, '{REG_CAP, 32'h8000_ffff}, '{REG_CAP_INTERVAL, 32'h0000_ffff},
+           '{REG_IRQ_ENABLE, 32'h0000_001f}};
+    for (int c = 0; c < POOLS; c++) begin
+      rw.push_back('{REG_POOL_BASE + 12'(16 * c), 32'h07ff_ffff});
+      rw.push_back('{REG_POOL_COUNT + 12'(16 * c), 32'h0fff_ffff});
+      rw.push_back('{REG_STACK_BASE + 12'(16 * c), 32'h07ff_ffff});
+    end
+    foreach (rw[i]) begin
+      if (rw[i].addr == REG_CAP_INTERVAL) expect_reg(rw[i].addr, '1, 1, "reset value");
+      else if (rw[i].addr != REG_CAP) expect_reg(rw[i].addr, '1, 0, "reset value");
+      apb.write(rw[i].addr, '1);
+      expect_reg(rw[i].addr, '1, rw[i].mask, "all ones written");
+      apb.write(rw[i].addr, 32'h5a5a_a5a5);
+      expect_reg(rw[i].addr, '1, 32'h5a5a_a5a5 & rw[i].mask, "pattern written");
+      apb.write(rw[i].addr, 0);
+    end
+
+    // read-only and command registers ignore plain writes
+    apb.write(REG_ID, 0);
+    expect_reg(REG_ID, '1, ID_VALUE, "ID after write");
+    apb.write(REG_FREE_COUNT, '1);
+    expect_reg(REG_FREE_COUNT, '1, 0, "FREE_COUNT after write");
+    expect_reg(REG_CMD, '1, 0, "CMD reads zero");
+
+    // byte strobes
+    apb.write(REG_HOST_PAGES, 32'h0123_4567);
+    apb.transfer(1, REG_HOST_PAGES, 32'h0789_abcd, data, slverr, 0, 4'b0101);
+    expect_reg(REG_HOST_PAGES, '1, 32'h0189_45cd, "HOST_PAGES after a strobed write");
+    apb.write(REG_HOST_PAGES, 0);
+
+    // ENABLE cannot be set before INIT, and FLUSH needs a successful INIT
+    apb.write(REG_CTRL, 1);
+    expect_reg(REG_CTRL, '1, 0, "CTRL.ENABLE before INIT");
+    expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << REFUSED_ENABLE, 0, "ENABLE before INIT", 0);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    env.wait_cycles(20);
+    expect_reg(REG_STATUS, 32'h0c, 0, "FLUSH before INIT");
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE, 0, "CMD_DONE after FLUSH before INIT");
+    expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_FLUSH, 0, "FLUSH before INIT", 0);
+
+    // unmapped addresses
+    unmapped = '{12'h01C, 12'h0A0, 12'h0FC, 12'h160, 12'h2B0, 12'h308, 12'h330, 12'h348, 12'h800, 12'hFFC};
+    foreach (unmapped[i]) begin
+      bit [11:0] addr = unmapped[i];
+      apb.transfer(1, addr, '1, data, slverr);
+      if (!slverr) tb_error($sformatf("write to unmapped %h without PSLVERR", addr));
+      apb.transfer(0, addr, 0, data, slverr);
+      if (!slverr || data != 0) tb_error($sformatf("read of unmapped %h: data %h PSLVERR %0d", addr, data, slverr));
+    end
+
+    // a working configuration still comes up afterwards, and then holds its layout while enabled
+    layout.place(512, 32);
+    env.program_layout();
+    apb.write(REG_CMD, 32'(1) << CMD_INIT | 32'(1) << CMD_FLUSH);
+    env.wait_cycles(20);
+    expect_reg(REG_STATUS, 32'h0e, 0, "both command bits");
+    expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_INIT | 32'(1) << CMD_FLUSH, 0, "both command bits", 0);
+    env.start();
+    expect_reg(REG_CTRL, '1, 1, "CTRL.ENABLE after INIT");
+    apb.write(REG_HOST_PAGES, 300);
+    apb.write(REG_POOL_COUNT, 20);
+    expect_reg(REG_HOST_PAGES, '1, layout.host_pages, "HOST_PAGES written while enabled");
+    expect_reg(REG_POOL_COUNT, '1, layout.pool_count[0], "POOL_COUNT(0) written while enabled");
+    write_now(line_addr(3, 3));
+    read_now(line_addr(3, 0), 7);
+    env.flush_and_check();
+  endtask
+
+  // INIT refuses layouts outside the specification's limits
+  task automatic init_bad_layout();
+    bit [31:0] status;
+    host_txn txn;
+    int unsigned check_bit[6] = '{1 << 0, 1 << 2, 1 << 3, 1 << 1, 1 << 6, 1 << 4};
+    for (int bad = 0; bad < 6; bad++) begin
+      layout.place(512, 32);
+      case (bad)
+        0: layout.host_pages = 255;
+        1: layout.pool_base[0] = layout.pool_base[0] + 4;
+        2: layout.pool_count[0] = 15;
+        3: layout.dram_pages = 255;
+        4: layout.stack_base[3] = layout.dram_pages * 8;
+        default: layout.meta_base = layout.dram_pages * 8 - 2;
+      endcase
+      env.program_layout();
+      apb.write(REG_CMD, 32'(1) << CMD_INIT);
+      env.wait_status(ST_INIT_BUSY, 0);
+      apb.read(REG_STATUS, status);
+      if (!status[ST_INIT_CFG_ERR] || status[ST_INITIALIZED])
+        tb_error($sformatf("bad layout %0d: STATUS %h after INIT", bad, status));
+      expect_last_error(CAUSE_INIT_CFG, check_bit[bad], 0, $sformatf("bad layout %0d", bad), 0);
+      apb.write(REG_CTRL, 1);
+      expect_reg(REG_CTRL, '1, 0, "CTRL.ENABLE after a failed INIT");
+      expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << REFUSED_ENABLE, 0, "ENABLE after a failed INIT", 0);
+      txn = make_read(line_addr(1, 0));
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, "read after a failed INIT");
+      expect_last_error(CAUSE_DISABLED, txn.id, line_addr(1, 0), "read after a failed INIT");
+    end
+    layout.place(512, 32);
+    env.start();
+    apb.read(REG_STATUS, status);
+    if (status[ST_INIT_CFG_ERR]) tb_error("INIT_CFG_ERR still set after a good INIT");
+    write_now(line_addr(2, 0));
+    read_now(line_addr(2, 0), 1);
+    env.flush_and_check();
+  endtask
+
+  // measurements
+
+  function automatic void print_figure(string what, real value, real target, bit at_most, string unit);
+    bit pass = at_most ? value <= target : value >= target;
+    $display("MEASURE %-44s %8.2f %s (target %s %0.2f) %s", what, value, unit, at_most ? "<=" : ">=", target,
+             pass ? "PASS" : "MISS");
+  endfunction
+
+  task automatic perf_latency();
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    materialize(1, 4);
+    for (int i = 0; i < 16; i++) read_now(line_addr(1 + i % 4, i));
+    host.measure_latency = 1;
+    for (int i = 0; i < 64; i++) begin
+      read_now(line_addr(1 + i % 4, $urandom_range(63, 0)));
+      env.wait_cycles(i % 3);
+    end
+    for (int i = 0; i < 64; i++) begin
+      write_now(line_addr(1 + i % 4, $urandom_range(63, 0)));
+      env.wait_cycles(i % 3);
+    end
+    host.measure_latency = 0;
+    if (host.read_latency_count == 0 || host.write_latency_count == 0) tb_error("no latency samples");
+    else begin
+      print_figure("hot read hit added latency, worst", real'(host.read_latency_max), 6.0, 1, "cycles");
+      print_figure("hot read hit added latency, mean", real'(host.read_latency_sum) / host.read_latency_count, 6.0, 1,
+                   "cycles");
+      print_figure("hot write hit added latency, worst", real'(host.write_latency_max), 6.0, 1, "cycles");
+      print_figure("hot write hit added latency, mean", real'(host.write_latency_sum) / host.write_latency_count, 6.0,
+                   1, "cycles");
+    end
+    env.flush_and_check();
+  endtask
+
+  task automatic perf_hot_random(int unsigned pages, string label, bit targeted);
+    longint start_cycle;
+    longint start_beats;
+    real rate;
+    layout.place(pages * 2, pages + 64);
+    env.start();
+    quiet_knobs();
+    materialize(0, pages, 128);
+    for (int i = 0; i < 30000 && !stop_requested; i++) begin
+      while (host.pending >= 160 && !stop_requested) @(posedge env.host_vif.clk);
+      if (i == 4000) begin
+        start_cycle = cycle;
+        start_beats = host.r_beats + host.w_beats;
+      end
+      host.submit(random_txn(0, pages, 50, 0, 64));
+    end
+    rate = real'(host.r_beats + host.w_beats - start_beats) / real'(cycle - start_cycle);
+    env.wait_host_idle();
+    if (targeted) print_figure($sformatf("hot random 64 B, %0d pages (%s)", pages, label), 100.0 * rate, 90.0, 0, "%");
+    else $display("MEASURE %-44s %8.2f %% (reported only)", $sformatf("hot random 64 B, %0d pages (%s)", pages, label),
+                  100.0 * rate);
+    env.flush_and_check();
+  endtask
+endclass
