@@ -77,20 +77,20 @@ module bic_host_axi_check
 
   assign range_bad = ({1'b0, o_page} >= i_cfg.host_pages);
 
-  // cause priority: burst shape, range, fatal state, disabled
+  // cause priority: fatal state, disabled, burst shape, range
   always_comb begin
     o_reject = 1'b1;
     o_cause  = ERR_NONE;
     o_resp   = AXI_RESP_SLVERR;
-    if (o_shape_bad) begin
+    if (i_cfg.fatal) begin
+      o_cause = ERR_FATAL_STATE;
+    end else if (!i_cfg.enable) begin
+      o_cause = ERR_DISABLED;
+    end else if (o_shape_bad) begin
       o_cause = ERR_BURST;
     end else if (range_bad) begin
       o_cause = ERR_RANGE;
       o_resp  = AXI_RESP_DECERR;
-    end else if (i_cfg.fatal) begin
-      o_cause = ERR_FATAL_STATE;
-    end else if (!i_cfg.enable) begin
-      o_cause = ERR_DISABLED;
     end else begin
       o_reject = 1'b0;
       o_resp   = AXI_RESP_OKAY;

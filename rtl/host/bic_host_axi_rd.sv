@@ -144,6 +144,7 @@ module bic_host_axi_rd
   logic       [ RBUF_BEATS-1:0] clear_mask;
   logic       [ RBUF_BEATS-1:0] set_mask;
   logic       [     DATA_W-1:0] ram_rdata;
+  logic       [     DATA_W-1:0] rd_data;
 
   // output queue
   logic                         land_r;
@@ -437,6 +438,9 @@ module bic_host_axi_rd
     end
   end
 
+  // a beat with an error response carries zero data
+  assign rd_data = i_rd_info.err ? '0 : i_rd_data;
+
   bic_ram_1r1w #(
       .WIDTH(DATA_W),
       .DEPTH(RBUF_BEATS)
@@ -447,7 +451,7 @@ module bic_host_axi_rd
       .o_rdata(ram_rdata),
       .i_we   (i_rd_valid),
       .i_waddr(write_slot),
-      .i_wdata(i_rd_data)
+      .i_wdata(rd_data)
   );
 
   // beat read from the buffer lands a cycle later
@@ -479,7 +483,7 @@ module bic_host_axi_rd
       out_beat.resp = land_resp_r;
       out_beat.last = land_last_r;
     end else if (issue_bypass) begin
-      out_beat.data = i_rd_data;
+      out_beat.data = rd_data;
       out_beat.resp = i_rd_info.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
   end
@@ -577,6 +581,10 @@ module bic_host_axi_rd
       {o_host_rid, o_host_rdata, o_host_rresp, o_host_rlast}
   ))
   else $error("bic_host_axi_rd: R changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_rvalid && o_host_rresp != AXI_RESP_OKAY |-> o_host_rdata == '0)
+  else $error("bic_host_axi_rd: error beat with nonzero data");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready)
   else $error("bic_host_axi_rd: output queue overflow");

@@ -139,6 +139,9 @@ module bic_host_axi_wr
   logic                                          new_blocked;
 
   // data out toward memory
+  logic                                          queued_valid;
+  logic       [       WTAG_W-1:0]                queued_tag;
+  logic                                          queue_push;
   logic                                          grant_valid;
   logic       [       WTAG_W-1:0]                grant_tag;
   logic                                          stream_valid_r;
@@ -150,16 +153,42 @@ module bic_host_axi_wr
   block_t                                        stream_info;
   logic       [       LINE_W-1:0]                stream_beat;
   logic                                          stream_issue;
+  logic                                          out_credit;
+  logic                                          ram_read;
+  logic       [    BUF_IDX_W-1:0]                ram_raddr;
+  logic                                          stream_busy;
+  logic                                          direct;
+  logic                                          hit_read;
+  logic                                          hit_hold;
+  logic                                          early_offer;
+  logic                                          early_take;
+  logic                                          land_nxt;
+  logic       [   WRITE_TAGS-1:0]                granted_r;
+  logic                                          order_valid;
+  logic       [       WTAG_W-1:0]                order_tag;
+  logic                                          order_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // used by assertions only
+  logic                                          order_ready;
+  logic       [GRANT_COUNT_W-1:0]                order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                          cand_valid;
+  logic       [       WTAG_W-1:0]                idle_tag;
+  logic                                          hold_valid_r;
+  logic       [       WTAG_W-1:0]                hold_tag_r;
   logic                                          stream_last;
   logic                                          stream_done;
   logic                                          land_r;
   beat_t                                         ram_rdata;
   logic                                          out_valid;
+  logic                                          out_push;
   beat_t                                         out_head;
   logic       [  OUT_COUNT_W-1:0]                out_count;
 
   // responses
   logic       [   WRITE_TAGS-1:0]                b_ready_vec;
+  logic       [   WRITE_TAGS-1:0]                b_bypass_vec;
+  logic                                          b_bypass;
   logic       [   WRITE_TAGS-1:0]                b_upper;
   logic                                          b_upper_valid;
   logic       [       WTAG_W-1:0]                b_upper_index;
@@ -284,8 +313,8 @@ module bic_host_axi_wr
       .DEPTH(WBUF_BEATS)
   ) u_buffer (
       .i_clk  (i_clk),
-      .i_re   (stream_issue),
-      .i_raddr(stream_info.base | BUF_IDX_W'(stream_beat)),
+      .i_re   (ram_read),
+      .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),
       .i_we   (store),
       .i_waddr(store_slot),
@@ -330,28 +359,78 @@ module bic_host_axi_wr
   end
 
   // grants in order, one burst streamed at a time
+  // a grant that finds the stream idle and nothing queued starts it at once
+  assign queue_push = i_wgrant_valid && (queued_valid || stream_valid_r);
+
   bic_fifo #(
       .WIDTH(WTAG_W),
       .DEPTH(WRITE_TAGS)
   ) u_grant (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_wgrant_valid),
+      .i_valid(queue_push),
       .o_ready(grant_ready),
       .i_data (i_wgrant_tag),
-      .o_valid(grant_valid),
+      .o_valid(queued_valid),
       .i_ready(stream_take),
-      .o_data (grant_tag),
+      .o_data (queued_tag),
       .o_count(grant_count)
   );
 
+  assign grant_valid = queued_valid || i_wgrant_valid;
+  assign grant_tag   = queued_valid ? queued_tag : i_wgrant_tag;
   assign stream_take = !stream_valid_r && grant_valid;
-  assign stream_tag = stream_valid_r ? stream_tag_r : grant_tag;
+  assign stream_tag  = stream_valid_r ? stream_tag_r : grant_tag;
   assign stream_info = stream_valid_r ? stream_info_r : info_r[grant_tag].block;
   assign stream_beat = stream_valid_r ? stream_beat_r : '0;
-  assign stream_issue = (stream_valid_r || grant_valid) &&
-      (32'(out_count) + 32'(land_r) < OUT_DEPTH);
   assign stream_last = (stream_beat == stream_info.len);
+  assign stream_busy = stream_valid_r || queued_valid;
+  assign out_credit  = (32'(out_count) + 32'(land_r)) < OUT_DEPTH;
+
+  // oldest accepted write still holding unstreamed data, the likely next grant
+  // the queue only gives hints, so a push into a full queue is dropped
+  assign order_pop   = order_valid && (granted_r[order_tag] || !owns_r[order_tag]);
+  assign cand_valid  = order_valid && owns_r[order_tag] && !granted_r[order_tag];
+
+  bic_fifo #(
+      .WIDTH(WTAG_W),
+      .DEPTH(WRITE_TAGS)
+  ) u_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(accept && !reject),
+      .o_ready(order_ready),
+      .i_data (new_tag),
+      .o_valid(order_valid),
+      .i_ready(order_pop),
+      .o_data (order_tag),
+      .o_count(order_count)
+  );
+
+  // while the stream is idle the RAM output holds the first beat of the likely next grant,
+  // so a matching grant can hand that beat over in its own cycle; the RAM enable and address
+  // never wait for the grant valid, which arrives late in the cycle
+  assign idle_tag = hold_valid_r ? hold_tag_r : (cand_valid ? order_tag : i_wgrant_tag);
+  assign ram_raddr = stream_busy ? (stream_info.base | BUF_IDX_W'(stream_beat)) :
+      info_r[idle_tag].block.base;
+  assign ram_read = out_credit && (stream_busy || !hold_valid_r);
+
+  assign direct = i_wgrant_valid && !stream_busy;
+  assign hit_read = direct && !hold_valid_r && out_credit && (i_wgrant_tag == idle_tag);
+  assign hit_hold = direct && hold_valid_r && (i_wgrant_tag == hold_tag_r);
+  assign early_offer = hit_hold && !land_r && !out_valid;
+  assign early_take = early_offer && i_wd_ready;
+
+  always_comb begin
+    if (stream_busy) begin
+      stream_issue = out_credit;
+      land_nxt     = out_credit;
+    end else begin
+      stream_issue = hit_read || (hit_hold && (early_take || out_credit));
+      land_nxt     = hit_read || (hit_hold && !early_take && out_credit);
+    end
+  end
+
   assign stream_done = stream_issue && stream_last;
 
   always_ff @(posedge i_clk) begin
@@ -359,6 +438,7 @@ module bic_host_axi_wr
       stream_valid_r <= 1'b0;
       stream_beat_r  <= '0;
       land_r         <= 1'b0;
+      hold_valid_r   <= 1'b0;
     end else begin
       if (stream_take) begin
         stream_valid_r <= !stream_done;
@@ -367,7 +447,20 @@ module bic_host_axi_wr
         stream_valid_r <= !stream_last;
         stream_beat_r  <= stream_beat_r + 1'b1;
       end
-      land_r <= stream_issue;
+      land_r <= land_nxt;
+      if (stream_busy) begin
+        hold_valid_r <= hold_valid_r && !ram_read;
+      end else if (!hold_valid_r) begin
+        hold_valid_r <= ram_read && cand_valid && !hit_read;
+      end else begin
+        hold_valid_r <= !direct && owns_r[hold_tag_r];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!stream_busy && !hold_valid_r) begin
+      hold_tag_r <= order_tag;
     end
   end
 
@@ -378,13 +471,16 @@ module bic_host_axi_wr
     end
   end
 
+  // a landing beat goes out straight from the RAM when the queue is empty
+  assign out_push = land_r && (out_valid || !i_wd_ready);
+
   bic_fifo #(
       .WIDTH($bits(beat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(land_r),
+      .i_valid(out_push),
       .o_ready(out_ready),
       .i_data (ram_rdata),
       .o_valid(out_valid),
@@ -393,12 +489,18 @@ module bic_host_axi_wr
       .o_count(out_count)
   );
 
-  assign o_wd_valid  = out_valid;
-  assign o_wd_data   = out_head.data;
-  assign o_wd_strb   = out_head.strb;
+  assign o_wd_valid = out_valid || land_r || early_offer;
+  assign o_wd_data  = out_valid ? out_head.data : ram_rdata.data;
+  assign o_wd_strb  = out_valid ? out_head.strb : ram_rdata.strb;
 
   // write responses, round robin over tags that are done and first of their ID
-  assign b_ready_vec = busy_r & done_r & ~blocked_r;
+  // a memory response of a tag that is first of its ID competes in the cycle it arrives
+  always_comb begin
+    b_bypass_vec = '0;
+    b_bypass_vec[i_rsp_tag] = i_rsp_valid;
+  end
+
+  assign b_ready_vec = busy_r & ~blocked_r & (done_r | b_bypass_vec);
 
   always_comb begin
     for (int tag = 0; tag < WRITE_TAGS; tag++) begin
@@ -424,8 +526,9 @@ module bic_host_axi_wr
       .o_index(b_any_index)
   );
 
-  assign b_tag  = b_upper_valid ? b_upper_index : b_any_index;
-  assign b_load = b_any_valid && (!bvalid_r || i_host_bready);
+  assign b_tag    = b_upper_valid ? b_upper_index : b_any_index;
+  assign b_load   = b_any_valid && (!bvalid_r || i_host_bready);
+  assign b_bypass = i_rsp_valid && (b_tag == i_rsp_tag);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -443,8 +546,12 @@ module bic_host_axi_wr
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
-      bid_r   <= info_r[b_tag].id;
-      bresp_r <= resp_r[b_tag];
+      bid_r <= info_r[b_tag].id;
+      if (b_bypass) begin
+        bresp_r <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end else begin
+        bresp_r <= resp_r[b_tag];
+      end
     end
   end
 
@@ -461,6 +568,7 @@ module bic_host_axi_wr
       follower_valid_r <= '0;
       done_r           <= '0;
       owns_r           <= '0;
+      granted_r        <= '0;
     end else begin
       if (b_load) begin
         busy_r[b_tag] <= 1'b0;
@@ -478,6 +586,9 @@ module bic_host_axi_wr
       if (stream_done) begin
         owns_r[stream_tag] <= 1'b0;
       end
+      if (i_wgrant_valid) begin
+        granted_r[i_wgrant_tag] <= 1'b1;
+      end
       if (accept) begin
         for (int tag = 0; tag < WRITE_TAGS; tag++) begin
           if (leader[tag]) begin
@@ -491,6 +602,7 @@ module bic_host_axi_wr
         follower_valid_r[new_tag] <= 1'b0;
         done_r[new_tag]           <= reject;
         owns_r[new_tag]           <= !reject;
+        granted_r[new_tag]        <= 1'b0;
       end
     end
   end
@@ -518,25 +630,10 @@ module bic_host_axi_wr
   end
 
   assign o_id_of_tag = info_r[i_id_tag].id;
-  assign o_idle = (busy_r == '0) && !bvalid_r && !stream_valid_r && !grant_valid && !land_r &&
+  assign o_idle = (busy_r == '0) && !bvalid_r && !stream_valid_r && !queued_valid && !land_r &&
       !out_valid;
 
 `ifndef SYNTHESIS
-  logic [WRITE_TAGS-1:0] granted_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      granted_r <= '0;
-    end else begin
-      if (i_wgrant_valid) begin
-        granted_r[i_wgrant_tag] <= 1'b1;
-      end
-      if (accept) begin
-        granted_r[new_tag] <= 1'b0;
-      end
-    end
-  end
-
   int unsigned age_r[WRITE_TAGS];
   int unsigned age_count_r;
   logic older_same_id;
@@ -592,7 +689,7 @@ module bic_host_axi_wr
       busy_r[i_cpl_tag] && !granted_r[i_cpl_tag] && !done_r[i_cpl_tag])
   else $error("bic_host_axi_wr: completion of a tag not waiting for one");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_r |-> out_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready)
   else $error("bic_host_axi_wr: data queue overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(aw_count) <= AW_DEPTH &&

@@ -96,6 +96,7 @@ module bic_mem_wr
 
   // data channel
   logic                                                 wq_ready;
+  logic                                                 wq_push;
   logic                                                 wq_valid;
   wq_t                                                  wq_head;
   logic                                                 wq_pop;
@@ -103,6 +104,8 @@ module bic_mem_wr
   logic        [              LINE_W-1:0]               w_count_r;
   logic                                                 w_ready;
   logic                                                 w_take;
+  logic                                                 w_early;
+  logic        [         SRC_INDEX_W-1:0]               w_src;
   w_t                                                   w_in;
   w_t                                                   w_out;
 
@@ -229,13 +232,16 @@ module bic_mem_wr
   assign o_mem_awburst = AXI_BURST_INCR;
 
   // the queue holds at most one entry per outstanding write id, so it never overflows
+  // a one-beat first part whose beat went out early needs no entry
+  assign wq_push = aw_push && !(w_early && wq_in.len == '0);
+
   bic_fifo #(
       .WIDTH(WQ_W),
       .DEPTH(MEM_WRITES)
   ) u_wq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(aw_push),
+      .i_valid(wq_push),
       .o_ready(wq_ready),
       .i_data (wq_in),
       .o_valid(wq_valid),
@@ -244,25 +250,38 @@ module bic_mem_wr
       .o_count(wq_count)
   );
 
-  // write data mux
+  // write data mux, the host is selected while no burst waits for data
+  // a host burst granted while the W path is empty may hand over its first beat in the grant
+  // cycle, so W leaves together with AW; the data mux select stays on registered state and
+  // the late grant only reaches the valid and count flops
+  assign w_src = wq_valid ? SRC_INDEX_W'(wq_head.src) : SRC_INDEX_W'(WR_SRC_HOST);
+  assign w_early = !wq_valid && !o_mem_wvalid && w_ready && i_rst_n && grant_valid &&
+      (grant_index == SRC_INDEX_W'(WR_SRC_HOST)) && i_wd_valid[WR_SRC_HOST];
+
   always_comb begin
     o_wd_ready = '0;
     if (wq_valid && w_ready && i_rst_n) begin
       o_wd_ready[wq_head.src] = 1'b1;
     end
+    if (!wq_valid && !o_mem_wvalid && w_ready && i_rst_n && grant_valid &&
+        (grant_index == SRC_INDEX_W'(WR_SRC_HOST))) begin
+      o_wd_ready[WR_SRC_HOST] = 1'b1;
+    end
   end
 
   assign w_take = wq_valid && w_ready && i_rst_n && i_wd_valid[wq_head.src];
   assign wq_pop = w_take && (w_count_r == wq_head.len);
-  assign w_in.data = i_wd_data[wq_head.src];
-  assign w_in.strb = i_wd_strb[wq_head.src];
-  assign w_in.last = w_count_r == wq_head.len;
+  assign w_in.data = i_wd_data[w_src];
+  assign w_in.strb = i_wd_strb[w_src];
+  assign w_in.last = wq_valid ? (w_count_r == wq_head.len) : (wq_in.len == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_count_r <= '0;
     end else if (w_take) begin
       w_count_r <= wq_pop ? '0 : w_count_r + 1'b1;
+    end else if (w_early) begin
+      w_count_r <= (wq_in.len == '0) ? '0 : LINE_W'(1);
     end
   end
 
@@ -271,7 +290,7 @@ module bic_mem_wr
   ) u_w_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(w_take),
+      .i_valid(w_take || w_early),
       .o_ready(w_ready),
       .i_data (w_in),
       .o_valid(o_mem_wvalid),
@@ -356,7 +375,7 @@ module bic_mem_wr
 
   assign o_wr_rsp_valid = rsp_valid_r;
   assign o_wr_rsp = rsp_r;
-  assign o_mig_beat = w_take && wq_head.mig;
+  assign o_mig_beat = (w_take && wq_head.mig) || (w_early && wq_in.mig);
   assign o_idle = (busy == '0) && !split_valid_r && !o_mem_awvalid && !wq_valid && !o_mem_wvalid
       && !rsp_valid_r;
 
@@ -407,6 +426,9 @@ module bic_mem_wr
       w_out
   ))
   else $error("bic_mem_wr: W changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_early |-> grant_valid && !split_valid_r)
+  else $error("bic_mem_wr: early W beat without a grant");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |-> aw_ready && wq_ready)
   else $error("bic_mem_wr: AW pushed while full");
