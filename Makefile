@@ -17,25 +17,40 @@ FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(
 
 all: lint test elab
 
-# lint both views of the design, simulation and synthesis with the macro models
+# every shipped build: the block, and the units built and tested alone
+BUILDS := rtl/bic.f:bic_top rtl/lz4dec.f:bic_lz4_dec rtl/lz4enc.f:bic_lz4_enc
+
+# lint both views of each build, simulation and synthesis with the macro models; the
+# synthesis view waives UNUSEDSIGNAL because signals read only by assertions are unused
+# once the assertions are compiled out, and the simulation view still checks them
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -f $(FILE_LIST) --top-module $(TOP)
-	verilator --lint-only -Wall -DSYNTHESIS -f $(FILE_LIST) $(MACRO_MODELS) --top-module $(TOP)
+	for build in $(BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  verilator --lint-only -Wall -f $$list --top-module $$top; \
+	  verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -DSYNTHESIS -f $$list $(MACRO_MODELS) \
+	    --top-module $$top; \
+	done
 
 lint-slang:
-	slang -Werror -f $(FILE_LIST) --top $(TOP)
-	slang -Werror -DSYNTHESIS -f $(FILE_LIST) $(MACRO_MODELS) --top $(TOP)
+	for build in $(BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  slang -Werror -f $$list --top $$top; \
+	  slang -Werror -DSYNTHESIS -f $$list $(MACRO_MODELS) --top $$top; \
+	done
 
 test:
 	@if [ ! -f dv/Makefile ]; then echo "test: dv/Makefile is missing, no tests can run"; exit 1; fi
 	$(MAKE) -C dv test
 
 elab:
-	mkdir -p $(BUILD)/elab
-	ELAB_TOP=$(TOP) ELAB_FILE_LIST=$(FILE_LIST) ELAB_DIR=$(BUILD)/elab \
-	  yosys -q -l $(BUILD)/elab/elab.log -c scripts/elab.tcl
+	for build in $(BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  mkdir -p $(BUILD)/elab/$$top; \
+	  ELAB_TOP=$$top ELAB_FILE_LIST=$$list ELAB_DIR=$(BUILD)/elab/$$top \
+	    yosys -q -l $(BUILD)/elab/$$top/elab.log -c scripts/elab.tcl; \
+	done
 
 model:
 	@if [ ! -f dv/protocol/run.sh ]; then echo "model: dv/protocol/run.sh is missing"; exit 1; fi

@@ -40,7 +40,12 @@ The hot-hit path is timed as follows. The host AR handshake is cycle 0, stage 1 
 stage 3 drives the memory port request in cycle 3, and the memory port drives AR from its
 output register in cycle 4. The read data broadcast of the memory port is registered once,
 and the host port moves a beat from that register to its R output register in the next
-cycle, so read data reaches the host two cycles after the memory returns it.
+cycle, so read data reaches the host two cycles after the memory returns it. A hot write
+follows the same path to the memory AW in cycle 4. While the W stream is idle, the write
+buffer keeps the first beat of the oldest accepted write that has not been granted yet in
+its output register, so when that write is granted its first W beat leaves together with
+its AW. A memory B moves from the memory port's broadcast register to the host B output
+register in the next cycle, two cycles after the memory B.
 
 Parking and replay
 ~~~~~~~~~~~~~~~~~~
