@@ -18,7 +18,8 @@ FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(
 all: lint test elab
 
 # every shipped build: the block, and the units built and tested alone
-BUILDS := rtl/bic.f:bic_top rtl/lz4dec.f:bic_lz4_dec rtl/lz4enc.f:bic_lz4_enc
+BUILDS := rtl/bic.f:bic_top rtl/lz4dec.f:bic_lz4_dec rtl/lz4enc.f:bic_lz4_enc \
+  rtl/policy.f:bic_policy
 
 # lint both views of each build, simulation and synthesis with the macro models; the
 # synthesis view waives UNUSEDSIGNAL because signals read only by assertions are unused
