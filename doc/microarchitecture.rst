@@ -156,3 +156,78 @@ Register block
 ``bic_csr`` decodes APB with no wait state and registers the read data. The INIT clear
 engine writes the metadata region in bursts of up to 64 beats that never cross 4 KB. The
 error log and the 48-bit statistics counters are in ``bic_csr_log``.
+
+Units built alone
+-----------------
+
+The LZ4 decompressor, the LZ4 compressor and the hotness and policy unit are built and
+tested as units with testbenches of their own, and are not yet instantiated in ``bic_top``.
+Each has its own file list (``rtl/lz4dec.f``, ``rtl/lz4enc.f``, ``rtl/policy.f``) and is
+linted and elaborated as a build of its own.
+
+LZ4 decompressor
+~~~~~~~~~~~~~~~~
+
+``bic_lz4_dec`` decodes block jobs of two classes, host and promotion. Each class has its
+own job queue, its own input RAM of 17-beat slots (two for host jobs, one for promotion
+jobs, so a promotion never holds a host slot), its own parser and run queue, and its own
+1 KB history context. A job fetches its stored bytes with one memory request of up to 17
+beats from the line that holds its first byte, and starts only when its whole input is
+buffered and its class holds 16 line credits. The parser decodes up to two sequences per
+cycle and checks every validation rule. A failed check travels behind the data as an end
+of job entry, so a job completes only after its whole block has been validated. One
+shared executor fills a 16-byte output window per cycle across run boundaries, carrying
+the rest of a run into the next cycle. Offsets below 16 repeat their pattern inside the
+window, and a later match may copy bytes that an earlier match wrote in the same window.
+The host context goes first unless an urgent promotion is older, so a host job preempts a
+promotion at any cycle and the promotion resumes with its state intact. Output lines carry
+their class, destination tag and line index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Protocol
+   * - ``i_host_job_*``, ``i_promo_job_*``
+     - valid/ready, job = source byte address, stored length, raw flag, urgent flag, tag
+   * - ``o_rd_req_*[2]``
+     - one memory read source per class (host class for host jobs, migration class for
+       promotions unless urgent)
+   * - ``i_credit[2]``
+     - one pulse returns one line of destination room
+   * - ``o_line_valid``, ``o_line``
+     - one 64-byte line per cycle at most, no ready
+   * - ``o_done_valid``, ``o_done``
+     - one per job after its last line, with ok or an error code
+
+LZ4 compressor
+~~~~~~~~~~~~~~
+
+``bic_lz4_enc`` compresses a 4 KB frame as four independent 1 KB blocks. It fetches the
+frame itself, one 16-beat request per block, into a 2 KB ping-pong block buffer, so the
+next block is fetched while the current one compresses. Each cycle hashes the eight
+positions of an 8-byte word into eight banks of 128 entries. Each entry holds the position
+and its first four bytes, so a candidate is confirmed without a history read, and valid
+bits in flops clear the table at the first word of each block. A later position that hits
+a bank already taken in the same cycle is neither looked up nor inserted. Matches are
+extended eight bytes per cycle and up to 15 bytes backward. A sequence queue feeds an
+output stage that writes the LZ4 block format into one of two 3 KB staging slots and
+rewinds a block to a raw copy when its LZ4 form reaches 1,024 bytes. A page result gives
+the four stored lengths and flags for an all-zero page and a page over 3 KB. The staged
+lines are read back through a line read port and the slot is released by the migration
+engine.
+
+Hotness and policy
+~~~~~~~~~~~~~~~~~~
+
+``bic_policy`` keeps up to 256 accessed cold pages with their counts in flops. Hints go
+through a four-entry queue that drops hints when full, and a hint takes two cycles: one to
+compare its page with the 256 table pages and the pages held by the engine, one to update
+its slot or to replace the slot found by a minimum search. The search runs over three
+registered stages and masks every slot written since it started, so its result is always
+a current slot. Pages whose count reaches the promotion threshold are queued in crossing
+order and offered to the migration engine while free frames are above the higher of the
+reserve and the low watermark. The demotion scanner reads metadata lines from DRAM with a
+wrapping cursor while free frames are below the low watermark and until they reach the
+high watermark, decays each hot entry's count to the current epoch and offers hot pages at
+or below the demotion threshold.
