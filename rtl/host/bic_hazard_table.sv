@@ -2,7 +2,8 @@ module bic_hazard_table
   import bic_pkg::*;
 #(
     parameter int PARK_PORTS = 2,
-    parameter int DONE_PORTS = 3
+    parameter int DONE_PORTS = 3,
+    parameter int LOOK_PORTS = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -12,6 +13,7 @@ module bic_hazard_table
     input  logic                  i_load_replay,
     input  host_req_t             i_load_req,
     output logic      [SEQ_W-1:0] o_load_seq,
+    output logic                  o_load_stop,
 
     // stage 1 compare
     input  logic              i_cmp_valid,
@@ -60,6 +62,11 @@ module bic_hazard_table
     output err_cause_e              o_replay_cause,
     input  logic                    i_replay_take,
 
+    // request fields by tag, kept until the tag is loaded again
+    input  logic [LOOK_PORTS-1:0][ TAG_W-1:0] i_look_tag,
+    output logic [LOOK_PORTS-1:0][PAGE_W-1:0] o_look_page,
+    output logic [LOOK_PORTS-1:0][LINE_W-1:0] o_look_line_lo,
+
     // entry state
     output logic [TAGS-1:0] o_busy,
     output logic [TAGS-1:0] o_issued,
@@ -71,6 +78,9 @@ module bic_hazard_table
   localparam int GROUP_W = $clog2(GROUP);
   localparam int GROUPS_W = $clog2(GROUPS);
   localparam int RETRY_HISTORY = 3;
+  localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1 << (SEQ_W - 1));
+  // the stop is registered, so one more load may follow the cycle that reaches the limit
+  localparam logic [SEQ_W-1:0] AGE_LIMIT = SEQ_HALF - SEQ_W'(2);
 
   typedef enum logic [1:0] {
     ENTRY_FREE   = 2'd0,
@@ -109,6 +119,8 @@ module bic_hazard_table
   err_cause_e [PARK_PORTS-1:0] park_cause;
   logic wake_fail_fill;
   logic wake_fail_slot;
+  logic [TAGS-1:0] aged;
+  logic load_stop_r;
 
   // a earlier than b in acceptance order; at most half the sequence space is live
   function automatic logic older(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
@@ -284,6 +296,34 @@ module bic_hazard_table
     end
   end
 
+  // age limit
+  // A request can wait on a fill or a migration for any number of later loads. Loads stop
+  // before a live entry falls half the sequence space behind, because older() would then
+  // take it for a younger one and the compare would miss it.
+  always_comb begin
+    for (int e = 0; e < TAGS; e++) begin
+      aged[e] = state_r[e] != ENTRY_FREE && SEQ_W'(seq_next_r - seq_r[e]) >= AGE_LIMIT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_stop_r <= 1'b0;
+    end else begin
+      load_stop_r <= |aged;
+    end
+  end
+
+  assign o_load_stop = load_stop_r;
+
+  // field lookups
+  always_comb begin
+    for (int p = 0; p < LOOK_PORTS; p++) begin
+      o_look_page[p]    = page_r[i_look_tag[p]];
+      o_look_line_lo[p] = line_lo_r[i_look_tag[p]];
+    end
+  end
+
   // replay pick, first stage: oldest ready entry of each group of eight
   logic [TAGS-1:0] eligible;
   logic [GROUPS-1:0] group_valid_r;
@@ -450,6 +490,21 @@ module bic_hazard_table
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) live_count <= (TAG_W + 1)'(TAGS))
   else $error("bic_hazard_table: live count beyond the tag space");
+
+  // every live entry stays within half the sequence space of the next load
+  logic [TAGS-1:0] lapped;
+  always_comb begin
+    for (int e = 0; e < TAGS; e++) begin
+      lapped[e] = state_r[e] != ENTRY_FREE && SEQ_W'(seq_next_r - seq_r[e]) >= SEQ_HALF;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lapped == '0)
+  else $error("bic_hazard_table: live entry lapped by the sequence count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_stop_r |-> !(i_load_valid && !i_load_replay))
+  else $error("bic_hazard_table: load during the age stop");
 `endif
 
 endmodule

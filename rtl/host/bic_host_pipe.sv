@@ -33,8 +33,7 @@ module bic_host_pipe
     input  logic     i_wr_req_ready,
 
     // memory broadcasts
-    // beat index and error belong to the front end
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the beat index belongs to the front end
     input logic         i_rd_valid,
     input mem_rd_info_t i_rd_info,
     input logic         i_wr_rsp_valid,
@@ -86,6 +85,10 @@ module bic_host_pipe
 
   localparam int PARK_PORTS = 2;
   localparam int DONE_PORTS = 3;
+  localparam int LOOK_PORTS = 3;
+  localparam int LOOK_RD = 0;
+  localparam int LOOK_WR = 1;
+  localparam int LOOK_BACKLOG = 2;
   localparam int FILL_W = $clog2(DISPATCH_DEPTH + 1);
 
   // park kinds, same encoding as the hazard table
@@ -164,6 +167,11 @@ module bic_host_pipe
   logic [TAGS-1:0] busy;
   logic [TAGS-1:0] issued;
   logic [TAGS-1:0] unissue;
+  logic load_stop;
+  logic [LOOK_PORTS-1:0][TAG_W-1:0] look_tag;
+  logic [LOOK_PORTS-1:0][PAGE_W-1:0] look_page;
+  logic [LOOK_PORTS-1:0][LINE_W-1:0] look_line_lo;
+  logic backlog_any;
 
   // slot signals
   logic [SLOTS-1:0] s1_slot_match;
@@ -216,12 +224,27 @@ module bic_host_pipe
   end
 
   // source select: replays, then migration ops, then intake
+  // A migration op that waited behind a replay goes first in the next load cycle. Retry and
+  // fill wake-ups can keep a replay ready in every cycle, and a commit stuck behind them
+  // would keep its pins and slot, which is what those replays wait for.
+  logic mig_turn_r;
+
   assign can_load = run_r && !i_mc_hold;
-  assign take_replay = can_load && replay_valid && (replay_tag[TAG_W-1] ? room_write : room_read);
+  assign take_replay = can_load && replay_valid && (replay_tag[TAG_W-1] ? room_write : room_read) &&
+      !(mig_turn_r && i_mg_op_valid);
   assign o_mg_op_ready = can_load && !take_replay;
   assign take_mig = o_mg_op_ready && i_mg_op_valid;
-  assign o_iq_ready = can_load && !replay_valid && !i_mg_op_valid && room_read && room_write;
+  assign o_iq_ready = can_load && !replay_valid && !i_mg_op_valid && room_read && room_write &&
+      !load_stop && !backlog_any;
   assign take_intake = o_iq_ready && i_iq_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mig_turn_r <= 1'b0;
+    end else if (can_load) begin
+      mig_turn_r <= take_replay && i_mg_op_valid;
+    end
+  end
 
   always_comb begin
     s1_nxt = '0;
@@ -294,7 +317,8 @@ module bic_host_pipe
 
   bic_hazard_table #(
       .PARK_PORTS(PARK_PORTS),
-      .DONE_PORTS(DONE_PORTS)
+      .DONE_PORTS(DONE_PORTS),
+      .LOOK_PORTS(LOOK_PORTS)
   ) u_table (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -302,6 +326,7 @@ module bic_host_pipe
       .i_load_replay    (take_replay),
       .i_load_req       (i_iq),
       .o_load_seq       (load_seq),
+      .o_load_stop      (load_stop),
       .i_cmp_valid      (s1_host),
       .i_cmp_tag        (s1_r.tag),
       .i_cmp_write      (s1_r.write),
@@ -337,6 +362,9 @@ module bic_host_pipe
       .o_replay_err     (replay_err),
       .o_replay_cause   (replay_cause),
       .i_replay_take    (take_replay),
+      .i_look_tag       (look_tag),
+      .o_look_page      (look_page),
+      .o_look_line_lo   (look_line_lo),
       .o_busy           (busy),
       .o_issued         (issued),
       .o_unissue        (unissue)
@@ -608,7 +636,110 @@ module bic_host_pipe
       .o_count(wr_fifo_count)
   );
 
-  // errors, statistics and host write notices, registered
+  // error records
+  // A memory error on host data is logged once per request, at the last read beat or at the
+  // write response, with the first line of the request taken from the table. One record
+  // leaves per cycle. A read record goes first, because the front end may hand its tag to a
+  // new request one cycle after the last beat and the log reads the AXI ID through the tag.
+  // Records that lose the arbitration wait in a per-tag backlog, and intake stops while the
+  // backlog holds any, so no tag is loaded again before its record is out.
+  logic rd_host_beat;
+  logic [TAG_W-1:0] rd_tag;
+  logic [TAG_W-1:0] wr_tag;
+  logic rd_log;
+  logic wr_log;
+  logic s3_log;
+  logic [READ_TAGS-1:0] rd_err_r;
+  logic [TAGS-1:0] backlog_r;
+  err_cause_e backlog_cause_r[TAGS];
+  logic [TAG_W-1:0] backlog_tag;
+  logic [TAGS-1:0] backlog_set;
+  logic [TAGS-1:0] backlog_clear;
+  logic err_valid_nxt;
+  err_rec_t err_nxt;
+
+  assign rd_host_beat = i_rd_valid && i_rd_info.src == SRC_W'(RD_SRC_HOST);
+  assign rd_tag = i_rd_info.ctx[TAG_W-1:0];
+  assign wr_tag = i_wr_rsp.ctx[TAG_W-1:0];
+  assign rd_log = rd_host_beat && i_rd_info.last && (i_rd_info.err || rd_err_r[rd_tag[RTAG_W-1:0]]);
+  assign wr_log = i_wr_rsp_valid && i_wr_rsp.src == SRC_W'(WR_SRC_HOST) && i_wr_rsp.err;
+  assign s3_log = decision == DECIDE_ERROR;
+  assign backlog_any = |backlog_r;
+
+  assign look_tag[LOOK_RD] = rd_tag;
+  assign look_tag[LOOK_WR] = wr_tag;
+  assign look_tag[LOOK_BACKLOG] = backlog_tag;
+
+  // read errors seen on earlier beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_err_r <= '0;
+    end else if (rd_host_beat) begin
+      rd_err_r[rd_tag[RTAG_W-1:0]] <= !i_rd_info.last && (i_rd_info.err ||
+          rd_err_r[rd_tag[RTAG_W-1:0]]);
+    end
+  end
+
+  always_comb begin
+    backlog_tag = '0;
+    for (int e = TAGS - 1; e >= 0; e--) begin
+      if (backlog_r[e]) begin
+        backlog_tag = TAG_W'(e);
+      end
+    end
+  end
+
+  // arbitration: read, backlog, write, stage 3
+  always_comb begin
+    err_valid_nxt = 1'b1;
+    err_nxt = '0;
+    backlog_set = '0;
+    backlog_clear = '0;
+    if (rd_log) begin
+      err_nxt.cause = ERR_HOST_MEM;
+      err_nxt.addr  = {look_page[LOOK_RD], look_line_lo[LOOK_RD], {LINE_OFS_W{1'b0}}};
+      err_nxt.id    = ERR_ID_W'(rd_tag);
+    end else if (backlog_any) begin
+      err_nxt.cause = backlog_cause_r[backlog_tag];
+      err_nxt.addr = {look_page[LOOK_BACKLOG], look_line_lo[LOOK_BACKLOG], {LINE_OFS_W{1'b0}}};
+      err_nxt.id = ERR_ID_W'(backlog_tag);
+      backlog_clear[backlog_tag] = 1'b1;
+    end else if (wr_log) begin
+      err_nxt.cause = ERR_HOST_MEM;
+      err_nxt.addr  = {look_page[LOOK_WR], look_line_lo[LOOK_WR], {LINE_OFS_W{1'b0}}};
+      err_nxt.id    = ERR_ID_W'(wr_tag);
+    end else if (s3_log) begin
+      err_nxt.cause = decision_cause;
+      err_nxt.addr  = {s3_r.page, s3_r.line_lo, {LINE_OFS_W{1'b0}}};
+      err_nxt.id    = ERR_ID_W'(s3_r.tag);
+    end else begin
+      err_valid_nxt = 1'b0;
+    end
+    if (wr_log && (rd_log || backlog_any)) begin
+      backlog_set[wr_tag] = 1'b1;
+    end
+    if (s3_log && (rd_log || backlog_any || wr_log)) begin
+      backlog_set[s3_r.tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+    end else begin
+      backlog_r <= (backlog_r & ~backlog_clear) | backlog_set;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < TAGS; e++) begin
+      if (backlog_set[e]) begin
+        backlog_cause_r[e] <= (wr_log && wr_tag == TAG_W'(e)) ? ERR_HOST_MEM : decision_cause;
+      end
+    end
+  end
+
+  // statistics and host write notices, registered
   logic [STATS-1:0] stat_nxt;
   logic err_valid_r;
   err_rec_t err_r;
@@ -633,16 +764,14 @@ module bic_host_pipe
       stat_r       <= '0;
       host_write_r <= '0;
     end else begin
-      err_valid_r  <= decision == DECIDE_ERROR;
+      err_valid_r  <= err_valid_nxt;
       stat_r       <= stat_nxt;
       host_write_r <= (decision == DECIDE_WRITE) ? s3_slot_match : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    err_r.cause <= decision_cause;
-    err_r.addr  <= {s3_r.page, s3_r.line_lo, {LINE_OFS_W{1'b0}}};
-    err_r.id    <= ERR_ID_W'(s3_r.tag);
+    err_r <= err_nxt;
   end
 
   assign o_err_valid = err_valid_r;
@@ -651,7 +780,7 @@ module bic_host_pipe
   assign o_mg_host_write = host_write_r;
 
   assign o_idle = !(|busy) && !s1_valid_r && !s2_valid_r && !s3_valid_r && !rd_fifo_valid &&
-      !wr_fifo_valid;
+      !wr_fifo_valid && !backlog_any && !err_valid_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -741,6 +870,19 @@ module bic_host_pipe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r |-> !o_iq_ready && !o_mg_op_ready)
   else $error("bic_host_pipe: intake ready out of reset");
+
+  // a tag holds at most one error record
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (backlog_set & backlog_r) == '0)
+  else $error("bic_host_pipe: second error record for a tag in the backlog");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_log && s3_log && wr_tag == s3_r.tag))
+  else $error("bic_host_pipe: write response and stage 3 error for one tag");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_log |-> !rd_tag[TAG_W-1])
+  else $error("bic_host_pipe: host read data for a write tag");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_intake |-> !backlog_any)
+  else $error("bic_host_pipe: intake while error records wait");
 `endif
 
 endmodule

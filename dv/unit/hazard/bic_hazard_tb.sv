@@ -183,6 +183,8 @@ module bic_hazard_tb;
   bit r_mem_out[MAX_REQS];
   bit r_to_mem[MAX_REQS];
   int r_resp[MAX_REQS];
+  int r_acc_cyc[MAX_REQS];
+  int r_err_beat[MAX_REQS];
   bit r_expect_err[MAX_REQS];
   int r_expect[MAX_REQS][LINES];
   int r_result[MAX_REQS][LINES];
@@ -193,6 +195,11 @@ module bic_hazard_tb;
   // reference memory and device memory, one value per line
   int ref_mem[longint];
   int dev_mem[longint];
+
+  // error records seen, keyed by cause, address and tag
+  int err_seen[string];
+  int err_want[string];
+  int backlog_cycles;
 
   // statistics seen
   int claims;
@@ -306,6 +313,7 @@ module bic_hazard_tb;
     r_mem_out[req_count] = 1'b0;
     r_to_mem[req_count] = 1'b0;
     r_resp[req_count] = -1;
+    r_err_beat[req_count] = -1;
     pending.push_back(req_count);
     req_count++;
   endtask
@@ -334,6 +342,9 @@ module bic_hazard_tb;
     dev_mem.delete();
     claim_page_count.delete();
     err_count.delete();
+    err_seen.delete();
+    err_want.delete();
+    backlog_cycles = 0;
     frame_next = 16;
     req_count = 0;
     accepted = 0;
@@ -402,10 +413,12 @@ module bic_hazard_tb;
           end
         end
         if (op.write) begin
-          bresp_q.push_back(r_tag[a]);
+          bresp_q.push_back(r_tag[a] + ((r_err_beat[a] >= 0) ? 256 : 0));
         end else begin
           for (int b = 0; b <= op.len; b++) begin
-            beat_q.push_back(r_tag[a] * 256 + b + ((b == op.len) ? 65536 : 0));
+            beat_q.push_back(
+                r_tag[a] * 256 + b + ((b == op.len) ? 65536 : 0) +
+                             ((b == r_err_beat[a]) ? 131072 : 0));
           end
         end
       end
@@ -419,14 +432,16 @@ module bic_hazard_tb;
       rd_info.src = SRC_W'(RD_SRC_HOST);
       rd_info.ctx = CTX_W'((word >> 8) & 255);
       rd_info.beat = AXI_LEN_W'(word & 255);
-      rd_info.last = (word >> 16) != 0;
+      rd_info.last = ((word >> 16) & 1) != 0;
+      rd_info.err = ((word >> 17) & 1) != 0;
     end
     wr_rsp_valid = 1'b0;
     wr_rsp = '0;
     if (bresp_q.size() > 0 && ($urandom % 100) < 90) begin
       wr_rsp_valid = 1'b1;
       wr_rsp.src   = SRC_W'(WR_SRC_HOST);
-      wr_rsp.ctx   = CTX_W'(bresp_q.pop_front());
+      wr_rsp.ctx   = CTX_W'(bresp_q[0] & 255);
+      wr_rsp.err   = bresp_q.pop_front() >= 256;
     end
 
     drive_cache();
@@ -590,6 +605,7 @@ module bic_hazard_tb;
     if (iq_valid && iq_ready) begin
       int a;
       a = pending.pop_front();
+      r_acc_cyc[a] = cyc;
       r_tag[a] = int'(iq.tag);
       tag_req[iq.tag] = a;
       tag_busy[iq.tag] = 1'b1;
@@ -642,7 +658,12 @@ module bic_hazard_tb;
     if (rd_valid && rd_info.last) complete(tag_req[rd_info.ctx[TAG_W-1:0]], 0);
     if (wr_rsp_valid) complete(tag_req[wr_rsp.ctx[TAG_W-1:0]], 0);
 
+    if (u_dut.backlog_any) backlog_cycles++;
     if (err_valid) begin
+      string key;
+      key = $sformatf("%s %0h %0d", err.cause.name(), err.addr, err.id);
+      if (!err_seen.exists(key)) err_seen[key] = 0;
+      err_seen[key]++;
       if (!err_count.exists(err.cause)) err_count[err.cause] = 0;
       err_count[err.cause]++;
     end
@@ -993,6 +1014,86 @@ module bic_hazard_tb;
     finish_test("fatal");
   endtask
 
+  // a write parked on a long zero-page fill while more than half the sequence space of
+  // later requests passes, then a read of its lines
+  task automatic test_seq_wrap(int fillers);
+    string name;
+    int last;
+    name = $sformatf("seq_wrap_%0d", fillers);
+    reset_env();
+    mig_delay = 300;
+    add_page(30, KIND_ZERO, 1'b1);
+    add_page(31, KIND_HOT, 1'b1);
+    add_req(1'b1, 30, 0, 7);
+    for (int i = 0; i < fillers; i++) add_req(1'b0, 31, i % LINES, i % LINES);
+    add_req(1'b0, 30, 2, 4);
+    last = req_count - 1;
+    run(name, 10000, 1'b0);
+    if (!r_done[last] || r_done_cyc[last] <= r_done_cyc[0])
+      fail("read finished before the older write to its lines");
+    for (int l = 2; l <= 4; l++) begin
+      if (r_result[last][l] != 1) fail($sformatf("read line %0d missed the parked write", l));
+    end
+    // the fill must outlast most of the fillers for the case to mean anything
+    if (r_done_cyc[0] <= r_acc_cyc[(fillers<120)?fillers : 120])
+      fail("write finished before the fillers passed it");
+    finish_test(name);
+  endtask
+
+  // memory errors on host data collide with stage 3 errors in the log
+  task automatic test_host_mem_errors();
+    reset_env();
+    mem_lat_min = 3;
+    mem_lat_max = 6;
+    add_page(40, KIND_HOT, 1'b1);
+    add_page(41, KIND_HOT, 1'b1);
+    add_page(42, KIND_BAD, 1'b1);
+    for (int i = 0; i < 300; i++) begin
+      int pick;
+      int lo;
+      int hi;
+      pick = int'($urandom % 8);
+      lo   = rand_range(0, 40);
+      hi   = lo + ((($urandom % 3) == 0) ? rand_range(1, 5) : 0);
+      if (pick == 0) begin
+        add_req(($urandom % 2) == 1, 42, lo, hi);
+      end else begin
+        add_req(($urandom % 2) == 1, 40 + pick % 2, lo, hi);
+        if (($urandom % 100) < 60) r_err_beat[req_count-1] = rand_range(0, hi - lo);
+      end
+    end
+    run("host_mem_errors", 20000, 1'b0);
+    for (int a = 0; a < req_count; a++) begin
+      string key;
+      err_cause_e cause;
+      cause = ERR_NONE;
+      if (r_page[a] == 42) cause = ERR_META;
+      else if (r_err_beat[a] >= 0) cause = ERR_HOST_MEM;
+      if (cause != ERR_NONE) begin
+        key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
+                        r_tag[a]);
+        if (!err_want.exists(key)) err_want[key] = 0;
+        err_want[key]++;
+      end
+    end
+    foreach (err_want[k]) begin
+      if (!err_seen.exists(k) || err_seen[k] != err_want[k])
+        fail($sformatf(
+             "error record %s seen %0d times, expected %0d",
+             k,
+             err_seen.exists(
+                 k
+             ) ? err_seen[k] : 0,
+             err_want[k]
+             ));
+    end
+    foreach (err_seen[k]) begin
+      if (!err_want.exists(k)) fail($sformatf("unexpected error record %s", k));
+    end
+    if (backlog_cycles == 0) fail("no records collided, the backlog was not exercised");
+    finish_test("host_mem_errors");
+  endtask
+
   task automatic setup_random(int seed, int count);
     reset_env();
     void'($urandom(seed));
@@ -1053,6 +1154,9 @@ module bic_hazard_tb;
     test_abort();
     test_fill_error();
     test_cold_and_fatal();
+    test_seq_wrap(120);
+    test_seq_wrap(200);
+    test_host_mem_errors();
     for (int seed = 1; seed <= 4; seed++) test_random(seed, 1500);
     test_reset_mid_traffic();
     $display("%0d passed, %0d failed", passed, failed);
