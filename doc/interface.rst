@@ -340,7 +340,7 @@ Zero pages
 
 A read of a zero page returns zeros with no memory access. The first write to a zero page
 takes a frame from the frame pool, writes 64 zero beats into it, makes the page hot, and
-then performs the write. The fill is refused when the number of free frames is at or below
+then performs the write. The fill is host traffic, so the bandwidth cap never delays it. The fill is refused when the number of free frames is at or below
 ``FRAME_RESERVE``. A refused fill completes the write, and every later write to the page
 that waited on it, with SLVERR (cause ``ALLOC``), sets ``IRQ_STATUS.ALLOC_FAIL`` and leaves
 the page a zero page. A later write tries again.
@@ -592,7 +592,12 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
 arrive in one cycle, all are counted, and the one from the lowest-numbered source is
 recorded. The error address is the host byte address of the request where there is one
 (for a request answered after acceptance, the address of the first line of its line
-range), and otherwise the DRAM byte address concerned (zero-extended). The ID is the host AXI ID
+range, and for a request rejected at acceptance its AxADDR as given), and otherwise the DRAM
+byte address concerned (zero-extended). A record of the metadata cache made at a fill
+(``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0.
+The sources are numbered, lowest first: the host AXI front end, the request pipeline, the
+metadata cache, the allocator, the migration engine, and the register block's own records.
+The ID is the host AXI ID
 of the request where there is one, and otherwise zero, with these exceptions. A
 ``CMD_REFUSED`` record carries in its ID bit 0 for INIT, bit 1 for FLUSH and bit 2 for a
 refused setting of ``CTRL.ENABLE``. An ``INIT_CFG`` record carries a mask of the failed

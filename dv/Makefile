@@ -1,5 +1,7 @@
 ROOT := $(abspath ..)
-BUILD := $(ROOT)/build/dv
+BUILD_ROOT ?= $(ROOT)/build
+override BUILD_ROOT := $(abspath $(BUILD_ROOT))
+override BUILD := $(BUILD_ROOT)/dv
 OBJ := $(BUILD)/obj
 LOGS := $(BUILD)/logs
 SIM := $(OBJ)/Vbic_tb_top
@@ -30,10 +32,10 @@ TESTLIST := tests/testlist.txt
 KNOWN := tests/known_issues.txt
 TEST_IDS := $(shell awk 'NF && $$1 !~ /^\#/ {print $$1 "." $$2}' $(TESTLIST))
 TEST_LOGS := $(addprefix $(LOGS)/,$(addsuffix .log,$(TEST_IDS)))
-UNITS := meta_cache hazard
+UNITS := meta_cache hazard lz4_dec lz4_enc policy
 UNIT_LOGS := $(patsubst %,$(BUILD)/unit_%.log,$(UNITS))
 
-.PHONY: all build test run-tests units clean FORCE
+.PHONY: all build test run run-tests units clean FORCE
 
 all: build
 
@@ -73,10 +75,24 @@ $(LOGS)/%.log: | $(SIM)
 
 run-tests: $(TEST_LOGS)
 
+# one test on one seed, for example make run TEST=hot_random SEED=2; the status is 0 only on RESULT PASS
+TEST ?=
+SEED ?= 1
+run: $(SIM)
+	@if [ -z "$(TEST)" ]; then echo "run: give TEST=name (and SEED=n)"; exit 1; fi
+	@mkdir -p $(LOGS)
+	@log=$(LOGS)/$(TEST).$(SEED).log; \
+	timeout $(TEST_TIMEOUT) $(SIM) +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+		$(PLUSARGS) > $$log 2>&1; status=$$?; \
+	echo "exit status $$status" >> $$log; \
+	grep -E "^(ERROR|RESULT|MEASURE)" $$log | head -40; \
+	if grep -q "^RESULT PASS $(TEST) $(SEED)$$" $$log && [ $$status -eq 0 ]; then echo "PASS $(TEST) $(SEED)"; \
+	else echo "FAIL $(TEST) $(SEED) ($$log)"; exit 1; fi
+
 $(BUILD)/unit_%.log:
 	@mkdir -p $(BUILD)
 	@if [ -f unit/$*/Makefile ]; then \
-		$(MAKE) --no-print-directory -C unit/$* test > $@.tmp 2>&1; \
+		$(MAKE) --no-print-directory -C unit/$* test BUILD=$(BUILD_ROOT)/unit_$* > $@.tmp 2>&1; \
 		echo "exit status $$?" >> $@.tmp; \
 	else echo "unit testbench unit/$* is missing" > $@.tmp; fi; \
 	mv $@.tmp $@; \
@@ -84,7 +100,8 @@ $(BUILD)/unit_%.log:
 
 units: $(UNIT_LOGS)
 
-# every test runs; tests named in the known-issues list are reported but do not fail the target
+# every test runs; tests named in the known-issues list (name, or name.seed for one seed) are reported but do not
+# fail the target
 test:
 	@rm -rf $(LOGS) $(UNIT_LOGS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) run-tests units || true
@@ -93,10 +110,10 @@ test:
 		name=$${id%.*}; seed=$${id##*.}; log=$(LOGS)/$$id.log; \
 		if [ -f $$log ] && grep -q "^RESULT PASS $$name $$seed" $$log && grep -q "^exit status 0" $$log; then \
 			passed=$$((passed + 1)); \
-			if grep -q "^$$name[[:space:]]" $(KNOWN) 2>/dev/null; then echo "note: known issue $$name now passes"; fi; \
+			if grep -qE "^$$name(\.$$seed)?[[:space:]]" $(KNOWN) 2>/dev/null; then echo "note: known issue $$name $$seed now passes"; fi; \
 		else \
 			failed=$$((failed + 1)); \
-			if grep -q "^$$name[[:space:]]" $(KNOWN) 2>/dev/null; then echo "known issue: $$name $$seed failed"; \
+			if grep -qE "^$$name(\.$$seed)?[[:space:]]" $(KNOWN) 2>/dev/null; then echo "known issue: $$name $$seed failed"; \
 			else echo "failed: $$name $$seed"; unexpected=$$((unexpected + 1)); fi; \
 		fi; \
 	done; \

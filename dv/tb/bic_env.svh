@@ -52,6 +52,9 @@ class bic_env;
   bit reset_seen;
   bit reset_reported;
   int unsigned reset_cycles;
+  bit initialized;
+  bit command_busy;
+  longint enable_cycle;
 
   function new(virtual bic_host_if host_vif, virtual bic_mem_if mem_vif, virtual bic_apb_if apb_vif);
     this.host_vif = host_vif;
@@ -65,7 +68,23 @@ class bic_env;
     host.reset();
     mem.reset();
     enabled = 0;
+    initialized = 0;
+    command_busy = 0;
     bm_set_enable(0);
+  endfunction
+
+  // A CTRL write takes effect in the cycle after its access phase, so it is applied after the acceptances of the
+  // same edge. Setting ENABLE is ignored unless the block is initialized and no command is busy.
+  function automatic void monitor_apb();
+    bit value;
+    if (!(apb.vif.psel && apb.vif.penable && apb.vif.pready && apb.vif.pwrite)) return;
+    if (apb.vif.paddr != REG_CTRL || !apb.vif.pstrb[0]) return;
+    value = apb.vif.pwdata[0];
+    if (value && !(initialized && !command_busy)) return;
+    if (trace) tb_note($sformatf("CTRL.ENABLE becomes %0d", value));
+    enabled = value;
+    enable_cycle = cycle;
+    bm_set_enable(value);
   endfunction
 
   // while reset is low every READY and VALID output is low, from the second reset cycle on
@@ -102,9 +121,11 @@ class bic_env;
 
     host.sample();
     mem.sample();
+    monitor_apb();
     if (!host.idle() && cycle - last_progress > watchdog_cycles) begin
       tb_error($sformatf("watchdog: no host progress for %0d cycles, %0d requests pending, %0d memory reads and %0d writes outstanding",
                          watchdog_cycles, host.pending, mem.reads_outstanding, mem.writes_outstanding));
+      host.dump_pending();
       stop_requested = 1;
     end
     if (cycle > max_cycles) begin
@@ -165,6 +186,8 @@ class bic_env;
   task automatic command(int which, output bit completed, input int unsigned limit = 400000);
     bit [31:0] irq;
     apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE);
+    command_busy = 1;
+    if (which == CMD_INIT) initialized = 0;
     apb.write(REG_CMD, 32'(1) << which);
     completed = 0;
     for (int unsigned i = 0; i < limit; i += 16) begin
@@ -176,13 +199,13 @@ class bic_env;
       repeat (14) @(posedge host_vif.clk);
     end
     if (!completed) tb_error($sformatf("command %0d never set CMD_DONE", which));
+    command_busy = 0;
   endtask
 
   task automatic set_enable(bit value);
     bit [31:0] control;
     apb.write(REG_CTRL, 32'(value));
-    bm_set_enable(value);
-    enabled = value;
+    if (enabled != value) tb_error($sformatf("testbench: CTRL.ENABLE write of %0d not applied", value));
     apb.read(REG_CTRL, control);
     if (control[0] != value) tb_error($sformatf("CTRL.ENABLE is %0d after writing %0d", control[0], value));
   endtask
@@ -195,6 +218,7 @@ class bic_env;
     command(CMD_INIT, completed);
     bm_init();
     apb.read(REG_STATUS, status);
+    initialized = status[ST_INITIALIZED];
     if (status[ST_INIT_BUSY] || !status[ST_INITIALIZED] || status[ST_INIT_CFG_ERR] || status[ST_INIT_MEM_ERR] ||
         status[ST_FATAL])
       tb_error($sformatf("STATUS %h after INIT", status));

@@ -177,6 +177,28 @@ class host_agent;
     vif.bready = 0;
   endfunction
 
+  // the state of the oldest outstanding requests, printed when the watchdog fires
+  function automatic void dump_pending();
+    int unsigned shown = 0;
+    $display("  host: AW queue %0d, W queue %0d (beat %0d), AR queue %0d, %0d reads and %0d writes accepted",
+             aw_queue.size(), w_queue.size(), w_beat, ar_queue.size(), reads_accepted, writes_accepted);
+    $display("  AWVALID %0d AWREADY %0d WVALID %0d WREADY %0d ARVALID %0d ARREADY %0d RVALID %0d BVALID %0d",
+             vif.awvalid, vif.awready, vif.wvalid, vif.wready, vif.arvalid, vif.arready, vif.rvalid, vif.bvalid);
+    for (int i = 0; i < IDS && shown < 8; i++) begin
+      if (read_order[i].size() > 0) begin
+        $display("  oldest read of id %0d: %s accepted at %0d, %0d beats seen", i, read_order[i][0].describe(),
+                 read_order[i][0].accept_cycle, read_order[i][0].beats_seen);
+        shown++;
+      end
+      if (write_order[i].size() > 0) begin
+        $display("  oldest write of id %0d: %s AW at %0d, last W at %0d, accepted at %0d", i,
+                 write_order[i][0].describe(), write_order[i][0].aw_cycle, write_order[i][0].wlast_cycle,
+                 write_order[i][0].accept_cycle);
+        shown++;
+      end
+    end
+  endfunction
+
   function automatic int unsigned next_gap();
     if (gap_percent == 0 || percent_roll() >= gap_percent) return 0;
     return $urandom_range(gap_max, 1);
@@ -184,6 +206,22 @@ class host_agent;
 
   // tag and buffer limits: the first excess is an error, later ones are only counted
   int unsigned limit_excess;
+
+  // A tag and its buffer space are released when the response enters the output queue or register, so up to
+  // RELEASED_EARLY unanswered requests may hold nothing. Their beats are bounded by the longest unanswered ones.
+  function automatic int unsigned released_beats(bit write);
+    int unsigned lengths[$];
+    int unsigned total = 0;
+    if ((write ? write_beats_accepted : read_beats_accepted) <= BUFFER_BEATS) return 0;
+    for (int i = 0; i < IDS; i++) begin
+      if (write) foreach (write_order[i][j]) if (write_order[i][j].accepted && !write_order[i][j].rejected)
+        lengths.push_back(write_order[i][j].len + 1);
+      if (!write) foreach (read_order[i][j]) if (!read_order[i][j].rejected) lengths.push_back(read_order[i][j].len + 1);
+    end
+    lengths.rsort();
+    for (int i = 0; i < RELEASED_EARLY && i < lengths.size(); i++) total += lengths[i];
+    return total;
+  endfunction
 
   function automatic void limit_check(bit excess, string message);
     if (!excess) return;
@@ -205,8 +243,10 @@ class host_agent;
     writes_accepted++;
     if (trace) tb_note($sformatf("host accepts %s, expects %0d", txn.describe(), txn.expect_resp));
     if (!txn.rejected) write_beats_accepted += txn.len + 1;
-    limit_check(writes_accepted > 64, $sformatf("%0d writes accepted and unanswered", writes_accepted));
-    limit_check(write_beats_accepted > 128, $sformatf("%0d write beats accepted and unanswered", write_beats_accepted));
+    limit_check(writes_accepted > TAGS + RELEASED_EARLY, $sformatf("%0d writes accepted and unanswered",
+                                                                   writes_accepted));
+    limit_check(write_beats_accepted > BUFFER_BEATS + released_beats(1),
+                $sformatf("%0d write beats accepted and unanswered", write_beats_accepted));
   endfunction
 
   function automatic void accept_read(host_txn txn);
@@ -225,9 +265,11 @@ class host_agent;
     reads_accepted++;
     if (trace) tb_note($sformatf("host accepts %s, expects %0d", txn.describe(), txn.expect_resp));
     if (!txn.rejected) read_beats_accepted += txn.len + 1;
-    limit_check(reads_accepted > 64, $sformatf("%0d reads accepted and unanswered", reads_accepted));
-    limit_check(read_beats_accepted > 128, $sformatf("%0d read beats accepted and unanswered", read_beats_accepted));
     read_order[txn.id].push_back(txn);
+    limit_check(reads_accepted > TAGS + RELEASED_EARLY, $sformatf("%0d reads accepted and unanswered",
+                                                                  reads_accepted));
+    limit_check(read_beats_accepted > BUFFER_BEATS + released_beats(0),
+                $sformatf("%0d read beats accepted and unanswered", read_beats_accepted));
   endfunction
 
   // responses

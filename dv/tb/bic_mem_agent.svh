@@ -34,6 +34,7 @@ class mem_agent;
   virtual bic_mem_if vif;
 
   mem_read_txn reads[$];
+  mem_read_txn read_started[$];
   mem_read_txn read_active;
   bit read_presented;
   mem_write_txn write_fill[$];
@@ -59,6 +60,7 @@ class mem_agent;
   int unsigned w_ready_percent = 100;
   int unsigned r_gap_percent;
   bit reorder = 1;
+  bit interleave;
   longint unsigned dram_bytes;
 
   mem_range regions[$];
@@ -102,6 +104,7 @@ class mem_agent;
 
   function automatic void reset();
     reads.delete();
+    read_started.delete();
     read_active = null;
     read_presented = 0;
     write_fill.delete();
@@ -251,8 +254,15 @@ class mem_agent;
       read_presented = 0;
       if (++read_active.beat == read_active.len + 1) begin
         read_id_busy[read_active.id] = 0;
+        foreach (read_started[i])
+          if (read_started[i] == read_active) begin
+            read_started.delete(i);
+            break;
+          end
         read_active = null;
         reads_outstanding--;
+      end else if (interleave) begin
+        read_active = null;
       end
     end
 
@@ -333,6 +343,19 @@ class mem_agent;
     return chosen;
   endfunction
 
+  // with interleaving on, every beat goes to a burst already started or to a new one, chosen at random
+  function automatic mem_read_txn next_read(longint now);
+    mem_read_txn txn;
+    int index = pick(now, 0);
+    if (interleave && read_started.size() > 0 && (index < 0 || $urandom_range(1, 0) == 0))
+      return read_started[$urandom_range(read_started.size() - 1, 0)];
+    if (index < 0) return null;
+    txn = reads[index];
+    reads.delete(index);
+    if (interleave) read_started.push_back(txn);
+    return txn;
+  endfunction
+
   function automatic void present_read_beat();
     line_t data;
     longint unsigned addr = longint'(read_active.addr) + 64 * read_active.beat;
@@ -355,17 +378,11 @@ class mem_agent;
     vif.wready = w_ready_percent >= 100 || percent_roll() < w_ready_percent;
 
     if (!read_presented) begin
-      if (read_active == null) begin
-        int index = pick(now, 0);
-        if (index >= 0) begin
-          read_active = reads[index];
-          reads.delete(index);
-          present_read_beat();
-        end
-      end else if (r_gap > 0) begin
+      if (r_gap > 0) begin
         r_gap--;
       end else begin
-        present_read_beat();
+        if (read_active == null) read_active = next_read(now);
+        if (read_active != null) present_read_beat();
       end
       if (read_presented && r_gap_percent > 0 && percent_roll() < r_gap_percent) r_gap = $urandom_range(3, 1);
     end

@@ -4,6 +4,9 @@ package bic_tb_pkg;
   localparam int IDS = 1 << ID_W;
   localparam int MEM_IDS = 64;
   localparam int DRAM_LATENCY = 26;
+  localparam int TAGS = 64;
+  localparam int BUFFER_BEATS = 128;
+  localparam int RELEASED_EARLY = 4;
 
   typedef bit [511:0] line_t;
   typedef bit [63:0] strobe_t;

@@ -6,6 +6,7 @@ class bic_test;
   bic_layout layout;
   bit finished;
   int unsigned error_percent;
+  int unsigned unaligned_percent = 20;
 
   function new(bic_env env);
     this.env = env;
@@ -92,6 +93,9 @@ class bic_test;
     if (write) txn = make_write(line_addr(page, line), len, burst, $urandom_range(ids - 1, 0), percent_roll() < 20);
     else txn = make_read(line_addr(page, line), len, burst, $urandom_range(ids - 1, 0));
 
+    // the low six address bits are ignored, so an INCR burst may start anywhere in its first line
+    if (burst == BURST_INCR && percent_roll() < unaligned_percent) txn.addr[5:0] = 6'($urandom_range(63, 1));
+
     // unsupported bursts and addresses beyond the host size, mixed into good traffic on purpose
     if (error_percent > 0 && percent_roll() < error_percent) begin
       case ($urandom_range(2, 0))
@@ -172,6 +176,40 @@ class bic_test;
                          info[31:16], {high[5:0], low}, cause, id, addr));
   endtask
 
+  task automatic read_record(bit last, output int cause, output int unsigned id, output bit [37:0] addr,
+                             output bit valid);
+    bit [31:0] info;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [11:0] base = last ? REG_ERR_LAST_INFO : REG_ERR_FIRST_INFO;
+    apb.read(base, info);
+    apb.read(base + 12'h4, low);
+    apb.read(base + 12'h8, high);
+    cause = int'(info[4:0]);
+    id = info[31:16];
+    valid = info[8];
+    addr = {high[5:0], low};
+  endtask
+
+  task automatic expect_record(bit last, int cause, int unsigned id, bit [37:0] addr, string what,
+                               bit check_addr = 1);
+    int seen_cause;
+    int unsigned seen_id;
+    bit [37:0] seen_addr;
+    bit valid;
+    read_record(last, seen_cause, seen_id, seen_addr, valid);
+    if (!valid || seen_cause != cause || seen_id != id || (check_addr && seen_addr != addr))
+      tb_error($sformatf("%s: %s record valid %0d cause %0d id %0d addr %h, expected cause %0d id %0d addr %h", what,
+                         last ? "last" : "first", valid, seen_cause, seen_id, seen_addr, cause, id, addr));
+  endtask
+
+  task automatic expect_error_count(int unsigned count, bit overflow, string what);
+    bit [31:0] value;
+    apb.read(REG_ERR_COUNT, value);
+    if (value[15:0] != 16'(count) || value[31] != overflow)
+      tb_error($sformatf("%s: ERR_COUNT %h, expected count %0d overflow %0d", what, value, count, overflow));
+  endtask
+
   // for records whose ID and address the specification leaves open
   task automatic expect_last_cause(int cause, string what);
     bit [31:0] info;
@@ -190,6 +228,7 @@ class bic_test;
   // dispatch
 
   task automatic run(string name);
+    void'($value$plusargs("unaligned=%d", unaligned_percent));
     case (name)
       "smoke": smoke();
       "hot_directed": hot_directed();
@@ -207,6 +246,7 @@ class bic_test;
       "cmd_while_busy": cmd_while_busy();
       "reset_mid_traffic": reset_mid_traffic();
       "reset_first_cycle": reset_first_cycle();
+      "zero_random": zero_random();
       "o2_drain_order": o2_drain_order();
       "err_burst": err_burst();
       "narrow_long": narrow_long();
@@ -215,6 +255,12 @@ class bic_test;
       "fatal_wb": fatal_wb();
       "mem_split": mem_split();
       "demote_write_race": demote_write_race();
+      "proto_two_writes": proto_two_writes();
+      "proto_replay_pass": proto_replay_pass();
+      "cmd_refused_inflight": cmd_refused_inflight();
+      "enable_edge": enable_edge();
+      "err_log": err_log();
+      "reject_order": reject_order();
       "regs_header": regs_header();
       "regs_access": regs_access();
       "init_bad_layout": init_bad_layout();
@@ -267,6 +313,7 @@ class bic_test;
     error_percent = 3;
     random_traffic(1500, 40, 96, 50);
     env.flush_and_check();
+    mem.interleave = 1;
     random_traffic(1500, 30, 120, 60);
     env.flush_and_check();
   endtask
@@ -423,8 +470,31 @@ class bic_test;
     busy_knobs();
     host.rready_percent = 5;
     host.bready_percent = 5;
+    mem.interleave = 1;
     random_traffic(400, 1, 8, 50, 15);
     env.flush_and_check();
+  endtask
+
+  // An allocation failure is logged by the migration (page address, slot as ID) and by the write that waited on it.
+  // When both arrive in one cycle only one is recorded, so either record may stand in both places.
+  task automatic alloc_records_check(longint unsigned page, host_txn write);
+    int cause[2];
+    int unsigned id[2];
+    bit [37:0] addr[2];
+    bit valid[2];
+    bit is_slot[2];
+    bit is_write[2];
+    for (int last = 0; last < 2; last++) begin
+      read_record(last, cause[last], id[last], addr[last], valid[last]);
+      is_slot[last] = valid[last] && cause[last] == CAUSE_ALLOC && id[last] < 8 && addr[last] == line_addr(page, 0);
+      is_write[last] = valid[last] && cause[last] == CAUSE_ALLOC && id[last] == write.id &&
+          addr[last] == {write.addr[37:6], 6'd0};
+      if (!is_slot[last] && !is_write[last])
+        tb_error($sformatf("allocation failure: %s record valid %0d cause %0d id %0d addr %h is neither the migration's (page %h) nor the write's (id %0d addr %h)",
+                           last ? "last" : "first", valid[last], cause[last], id[last], addr[last],
+                           line_addr(page, 0), write.id, {write.addr[37:6], 6'd0}));
+    end
+    if (is_write[0] && !is_write[1]) tb_error("allocation failure: the write was recorded before its migration");
   endtask
 
   // the frame pool runs dry above the reserve
@@ -440,14 +510,16 @@ class bic_test;
     if (apb.vif.irq) tb_error("IRQ high before the pool ran dry");
     expect_reg(REG_FREE_COUNT, '1, 2, "free frames at the reserve");
 
-    first = make_write(line_addr(14, 0), 0, BURST_INCR, 1);
+    apb.write(REG_ERR_CLEAR, 1);
+    first = make_write(line_addr(14, 3) | 38'h9, 1, BURST_INCR, 1);
     host.submit(first);
     wait_txn(first);
     if (first.resp_seen.size() == 0 || first.resp_seen[0] != RESP_SLVERR) tb_error("write without a frame did not fail");
     env.wait_cycles(4);
     if (!apb.vif.irq) tb_error("IRQ not raised on allocation failure");
     expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL, 32'(1) << IRQ_ALLOC_FAIL, "ALLOC_FAIL");
-    expect_last_cause(CAUSE_ALLOC, "allocation failure");
+    expect_error_count(2, 0, "one refused fill with one write");
+    alloc_records_check(14, first);
     apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL);
     env.wait_cycles(2);
     if (apb.vif.irq) tb_error("IRQ still high after ALLOC_FAIL was cleared");
@@ -474,6 +546,7 @@ class bic_test;
     layout.cap_interval = 16;
     env.start();
     busy_knobs();
+    mem.interleave = !unlimited;
     random_traffic(1500, 64, 160, 50, 15);
     env.flush_and_check();
     random_traffic(600, 200, 40, 70, 15);
@@ -571,42 +644,73 @@ class bic_test;
     env.flush_and_check();
   endtask
 
-  // a host request and an APB access in the first cycle after reset ends
+  // random traffic straight after INIT, so that many zero-page fills are in flight at once
+  task automatic zero_random();
+    layout.place(1024, 128);
+    env.start();
+    busy_knobs();
+    random_traffic(600, 1, 40, 50, 15);
+    env.flush_and_check();
+    random_traffic(600, 100, 60, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // a host read and write and an APB access presented in the first cycle after reset ends, after traffic
   task automatic reset_first_cycle();
     host_txn read;
     host_txn write;
     bit [31:0] data;
     bit slverr;
+    int rounds = 5;
     layout.place(1024, 64);
-    for (int round = 0; round < 2; round++) begin
-      if (round == 1) begin
+    for (int round = 0; round < rounds && !stop_requested; round++) begin
+      bit apb_write = round % 2;
+      if (round > 0) begin
         env.start();
         materialize(1, 8);
         busy_knobs();
-        for (int i = 0; i < 100; i++) host.submit(random_txn(1, 8, 50, 7));
-        env.wait_cycles(300);
+        for (int i = 0; i < 150; i++) host.submit(random_txn(1, 8, 50, 7));
+        env.wait_cycles($urandom_range(400, 40));
+        tb_note($sformatf("reset with %0d requests pending", host.pending));
       end
       @(negedge env.host_vif.clk);
       env.host_vif.rst_n = 0;
       env.reset();
       apb.reset();
-      repeat (4) @(negedge env.host_vif.clk);
+      repeat ($urandom_range(5, 2)) @(negedge env.host_vif.clk);
       quiet_knobs();
       read = make_read(line_addr(1, 0), 1, BURST_INCR, 5);
       write = make_write(line_addr(1, 0), 0, BURST_INCR, 6);
+      read.check_resp = 0;
+      write.check_resp = 0;
       host.submit(read);
       host.submit(write);
       env.host_vif.rst_n = 1;
       env.drive();
-      apb.transfer(0, REG_ID, 0, data, slverr, 1);
-      if (slverr || data != ID_VALUE) tb_error($sformatf("ID read in the first cycle after reset: %h, error %0d", data,
-                                                          slverr));
+      if (apb_write) begin
+        apb.transfer(1, REG_IRQ_ENABLE, 32'h1b, data, slverr, 1);
+        if (slverr) tb_error("IRQ_ENABLE write in the first cycle after reset got PSLVERR");
+      end else begin
+        apb.transfer(0, REG_ID, 0, data, slverr, 1);
+        if (slverr || data != ID_VALUE)
+          tb_error($sformatf("ID read in the first cycle after reset: %h, error %0d", data, slverr));
+      end
       wait_txn(read);
       wait_txn(write);
+      if (read.accept_cycle < 0 || write.accept_cycle < 0) tb_error("request after reset not accepted");
       check_txn_resp(read, RESP_SLVERR, "read in the first cycle after reset");
       check_txn_resp(write, RESP_SLVERR, "write in the first cycle after reset");
+      if (read.resp_seen.size() != 2) tb_error($sformatf("read after reset answered with %0d beats",
+                                                         read.resp_seen.size()));
       expect_reg(REG_STATUS, 32'h7f, 32'h1, "STATUS after reset");
       expect_reg(REG_CAP, '1, 32'h8000_0000, "CAP after reset");
+      expect_reg(REG_IRQ_ENABLE, '1, apb_write ? 32'h1b : 32'h0, "IRQ_ENABLE after reset");
+      expect_error_count(2, 0, "two requests rejected after reset");
+      if (read.accept_cycle != write.accept_cycle) begin
+        host_txn later = read.accept_cycle > write.accept_cycle ? read : write;
+        expect_record(1, CAUSE_DISABLED, later.id, {later.addr[37:6], 6'd0}, "last request after reset");
+      end
+      apb.write(REG_IRQ_ENABLE, 0);
     end
     env.start();
     busy_knobs();
@@ -702,8 +806,54 @@ class bic_test;
     env.flush_and_check();
   endtask
 
+  // the first rejection condition that applies decides the response and the cause
+  task automatic reject_order();
+    host_txn txn;
+
+    // out of reset HOST_PAGES is zero, so every page is also out of range
+    env.wait_cycles(20);
+    for (int kind = 0; kind < 2; kind++) begin
+      txn = kind ? make_write(line_addr(1, 2), 0, BURST_INCR, 17) : make_read(line_addr(1, 2), 0, BURST_INCR, 16);
+      host.submit(txn);
+      wait_txn(txn);
+      env.wait_cycles(4);
+      check_txn_resp(txn, RESP_SLVERR, "request after reset, long after the first cycle");
+      expect_last_error(CAUSE_DISABLED, txn.id, line_addr(1, 2), txn.describe());
+    end
+
+    layout.place(512, 32);
+    env.start();
+    materialize(1, 2);
+    for (int enable = 0; enable < 2; enable++) begin
+      env.set_enable(enable);
+      for (int kind = 0; kind < 4; kind++) begin
+        bit write = kind % 2;
+        bit [37:0] addr = kind < 2 ? line_addr(layout.host_pages + 5, 3) : line_addr(1, 3);
+        txn = write ? make_write(addr, 0, BURST_INCR, 20 + kind) : make_read(addr, 0, BURST_INCR, 20 + kind);
+        if (kind >= 2 || enable) txn.burst = BURST_FIXED;
+        host.submit(txn);
+        wait_txn(txn);
+        env.wait_cycles(4);
+        if (!enable) begin
+          check_txn_resp(txn, RESP_SLVERR, "request while disabled");
+          expect_last_error(CAUSE_DISABLED, txn.id, addr, txn.describe());
+        end else if (kind < 2) begin
+          check_txn_resp(txn, RESP_SLVERR, "unsupported burst beyond the host size");
+          expect_last_error(CAUSE_BURST, txn.id, addr, txn.describe());
+        end else begin
+          check_txn_resp(txn, RESP_SLVERR, "unsupported burst");
+          expect_last_error(CAUSE_BURST, txn.id, addr, txn.describe());
+        end
+      end
+    end
+    read_now(line_addr(1, 0), 63);
+    env.flush_and_check();
+  endtask
+
   // a legal narrow burst longer than the write buffer is rejected, not hung
   task automatic narrow_long();
+    host_txn narrow[$];
+    host_txn behind[$];
     layout.place(1024, 64);
     env.start();
     materialize(1, 4);
@@ -711,18 +861,49 @@ class bic_test;
       host_txn txn = make_write(line_addr(1 + i, 16 * (i % 4)), 255, BURST_INCR, 3);
       txn.size = 2;
       host.submit(txn);
-      host.submit(make_write(line_addr(1 + i, 1), 0, BURST_INCR, 4));
+      narrow.push_back(txn);
+      txn = make_write(line_addr(1 + i, 1), 0, BURST_INCR, 4);
+      host.submit(txn);
+      behind.push_back(txn);
       txn = make_read(line_addr(1 + i, 16 * (i % 4)), 255, BURST_INCR, 3);
       txn.size = 2;
       host.submit(txn);
-      host.submit(make_read(line_addr(1 + i, 1), 0, BURST_INCR, 4));
+      narrow.push_back(txn);
+      txn = make_read(line_addr(1 + i, 1), 0, BURST_INCR, 4);
+      host.submit(txn);
+      behind.push_back(txn);
+      for (int k = 0; k < 3; k++) begin
+        txn = make_write(line_addr(1 + i, 20 + k), k, BURST_INCR, 6 + k);
+        host.submit(txn);
+        behind.push_back(txn);
+        txn = make_read(line_addr(1 + i, 20 + k), k, BURST_INCR, 9 + k);
+        host.submit(txn);
+        behind.push_back(txn);
+      end
       if (i == 2) begin
         txn = make_write(line_addr(2, 0), 255, BURST_INCR, 5);
         txn.size = 0;
         host.submit(txn);
+        narrow.push_back(txn);
       end
     end
+
+    // every request behind the narrow bursts completes with OKAY within a bound
+    foreach (behind[i]) begin
+      longint limit = cycle + 4000;
+      while (!behind[i].done && !stop_requested && cycle < limit) @(posedge env.host_vif.clk);
+      if (!behind[i].done) begin
+        tb_error($sformatf("%s behind the narrow bursts did not complete", behind[i].describe()));
+        break;
+      end
+      check_txn_resp(behind[i], RESP_OKAY, "request behind a narrow burst");
+    end
     env.wait_host_idle();
+    foreach (narrow[i]) begin
+      check_txn_resp(narrow[i], RESP_SLVERR, "narrow burst");
+      if (narrow[i].resp_seen.size() != (narrow[i].write ? 1 : 256))
+        tb_error($sformatf("%s answered with %0d responses", narrow[i].describe(), narrow[i].resp_seen.size()));
+    end
     busy_knobs();
     random_traffic(200, 1, 4, 50, 15);
     env.flush_and_check();
@@ -738,7 +919,7 @@ class bic_test;
     env.flush_and_check();
     frame = longint'(bm_dram_entry_loc(9)) * 512;
     mem.inject_read_error(frame + 3 * 64, 64);
-    txn = make_read(line_addr(9, 0), 7, BURST_INCR, 2);
+    txn = make_read(line_addr(9, 0) | 38'h21, 7, BURST_INCR, 2);
     txn.check_resp = 0;
     host.submit(txn);
     wait_txn(txn);
@@ -746,6 +927,18 @@ class bic_test;
       if (txn.resp_seen[i] != (i == 3 ? RESP_SLVERR : RESP_OKAY))
         tb_error($sformatf("read with a memory error on beat 3: beat %0d response %0d", i, txn.resp_seen[i]));
     expect_last_error(CAUSE_HOST_MEM, 2, line_addr(9, 0), "read memory error");
+
+    // a wrap burst starting at line 14 covers lines 12 to 15 and is logged with line 12
+    mem.clear_errors();
+    mem.inject_read_error(frame + 13 * 64, 64);
+    txn = make_read(line_addr(9, 14), 3, BURST_WRAP, 6);
+    txn.check_resp = 0;
+    host.submit(txn);
+    wait_txn(txn);
+    foreach (txn.resp_seen[i])
+      if (txn.resp_seen[i] != (i == 3 ? RESP_SLVERR : RESP_OKAY))
+        tb_error($sformatf("wrap read with a memory error on line 13: beat %0d response %0d", i, txn.resp_seen[i]));
+    expect_last_error(CAUSE_HOST_MEM, 6, line_addr(9, 12), "wrap read memory error");
     mem.clear_errors();
 
     mem.inject_write_error(frame + 5 * 64, 64);
@@ -765,6 +958,18 @@ class bic_test;
     env.flush_and_check();
   endtask
 
+  // the fill record carries ID 0 and the host address of the page
+  task automatic fill_record_check(longint unsigned page_addr);
+    int cause;
+    int unsigned id;
+    bit [37:0] addr;
+    bit valid;
+    read_record(0, cause, id, addr, valid);
+    if (!valid || cause != CAUSE_META_FILL || id != 0 || addr != page_addr)
+      tb_error($sformatf("fill record: valid %0d cause %0d id %0d addr %h, expected cause %0d id 0 addr %h", valid,
+                         cause, id, addr, CAUSE_META_FILL, page_addr));
+  endtask
+
   // a metadata fill error fails the requests parked on it and leaves the entry uncached
   task automatic meta_fill_error();
     host_txn txn;
@@ -773,15 +978,29 @@ class bic_test;
     entry = longint'(layout.meta_base) * 512 + 40 * 16;
     env.start();
     mem.inject_read_error(entry & ~64'h3f, 64);
-    txn = make_read(line_addr(40, 0), 0, BURST_INCR, 1);
+
+    // logged once at the fill with ID 0 and once for the request, with the first line of its range
+    apb.write(REG_ERR_CLEAR, 1);
+    txn = make_read(line_addr(40, 2) | 38'h13, 1, BURST_INCR, 1);
     txn.force_error = 1;
     host.submit(txn);
     wait_txn(txn);
-    expect_last_error(CAUSE_META_FILL, 1, line_addr(40, 0), "metadata fill error");
-    txn = make_write(line_addr(40, 1), 0, BURST_INCR, 2);
+    check_txn_resp(txn, RESP_SLVERR, "read on a failed metadata fill");
+    env.wait_cycles(4);
+    expect_error_count(2, 0, "read on a failed metadata fill");
+    fill_record_check(line_addr(40, 0));
+    expect_record(1, CAUSE_META_FILL, 1, line_addr(40, 2), "read on a failed metadata fill");
+
+    apb.write(REG_ERR_CLEAR, 1);
+    txn = make_write(line_addr(40, 5), 3, BURST_WRAP, 2);
     txn.force_error = 1;
     host.submit(txn);
     wait_txn(txn);
+    check_txn_resp(txn, RESP_SLVERR, "write on a failed metadata fill");
+    env.wait_cycles(4);
+    expect_error_count(2, 0, "write on a failed metadata fill");
+    fill_record_check(line_addr(40, 0));
+    expect_record(1, CAUSE_META_FILL, 2, line_addr(40, 4), "write on a failed metadata fill");
     mem.clear_errors();
     read_now(line_addr(40, 0), 3);
     write_now(line_addr(40, 1));
@@ -830,6 +1049,7 @@ class bic_test;
     env.start();
     materialize(0, 300);
     busy_knobs();
+    mem.interleave = 1;
     random_traffic(600, 0, 300, 50, 63);
     env.flush_and_check();
   endtask
@@ -850,6 +1070,287 @@ class bic_test;
     mem.write_extra = 0;
     env.wait_cycles(2000);
     for (int page = 1; page < 17; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  // two writes to lines 0 and 1 of a zero page accepted in consecutive cycles, on one ID and on two IDs
+  task automatic proto_two_writes();
+    bit [31:0] free_before;
+    bit [31:0] free_after;
+    int unsigned adjacent = 0;
+    int unsigned rounds = 24;
+    layout.place(1024, 128);
+    env.start();
+    quiet_knobs();
+    for (int round = 0; round < rounds && !stop_requested; round++) begin
+      longint unsigned page = 40 + round;
+      host_txn first;
+      host_txn second;
+      if (round % 4 >= 2) read_now(line_addr(page, 9), 0, BURST_INCR, 3);
+      apb.read(REG_FREE_COUNT, free_before);
+      first = make_write(line_addr(page, 0), 0, BURST_INCR, 1);
+      second = make_write(line_addr(page, 1), 0, BURST_INCR, round % 2 ? 2 : 1);
+      host.submit(first);
+      host.submit(second);
+      wait_txn(first);
+      wait_txn(second);
+      if (second.accept_cycle == first.accept_cycle + 1) adjacent++;
+      check_txn_resp(first, RESP_OKAY, "first write");
+      check_txn_resp(second, RESP_OKAY, "second write");
+      apb.read(REG_FREE_COUNT, free_after);
+      if (free_before - free_after != 1)
+        tb_error($sformatf("page %0d: free frames went from %0d to %0d after two writes", page, free_before, free_after));
+    end
+    tb_note($sformatf("%0d of %0d write pairs accepted in consecutive cycles", adjacent, rounds));
+    if (adjacent < rounds / 2) tb_error("too few write pairs were accepted in consecutive cycles");
+    for (int round = 0; round < rounds; round++) read_now(line_addr(40 + round, 0), 1);
+    env.flush_and_check();
+    expect_reg(REG_FREE_COUNT, '1, 32'(layout.pool_count[0] - rounds), "free frames after FLUSH");
+  endtask
+
+  // read line 0, write line 0 and write line 1 of a zero page, back to back on ID 0
+  task automatic proto_replay_pass();
+    bit [31:0] free_before;
+    bit [31:0] free_after;
+    layout.place(1024, 128);
+    env.start();
+    quiet_knobs();
+    for (int round = 0; round < 24 && !stop_requested; round++) begin
+      longint unsigned page = 60 + round;
+      host_txn read;
+      host_txn writes[2];
+      if (round % 2) read_now(line_addr(page, 30), 0, BURST_INCR, 0);
+      apb.read(REG_FREE_COUNT, free_before);
+      read = make_read(line_addr(page, 0), 0, BURST_INCR, 0);
+      host.submit(read);
+      while (!read.accepted && !stop_requested) @(negedge env.host_vif.clk);
+      for (int i = 0; i < 2; i++) begin
+        writes[i] = make_write(line_addr(page, i), 0, BURST_INCR, 0);
+        host.submit(writes[i]);
+      end
+      env.wait_host_idle();
+      if (writes[0].accept_cycle > read.accept_cycle + 2 || writes[1].accept_cycle > writes[0].accept_cycle + 1)
+        tb_note($sformatf("page %0d: accepted in cycles %0d, %0d and %0d", page, read.accept_cycle,
+                          writes[0].accept_cycle, writes[1].accept_cycle));
+      apb.read(REG_FREE_COUNT, free_after);
+      if (free_before - free_after != 1)
+        tb_error($sformatf("page %0d: free frames went from %0d to %0d", page, free_before, free_after));
+      read_now(line_addr(page, 0), 1, BURST_INCR, 0);
+    end
+    env.flush_and_check();
+    expect_reg(REG_FREE_COUNT, '1, 32'(layout.pool_count[0] - 24), "free frames after FLUSH");
+  endtask
+
+  // INIT and FLUSH while a zero-page fill and host traffic are in flight are refused and change nothing
+  task automatic cmd_refused_inflight();
+    host_txn fill_write;
+    host_txn held_read;
+    bit [31:0] status;
+    bit [31:0] free_before[4];
+    bit [31:0] free_after[4];
+    int unsigned refused = 0;
+    layout.place(1024, 128);
+    env.start();
+    materialize(1, 16);
+    quiet_knobs();
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE);
+
+    // enabled: the fill's memory writes are held so that the migration stays in flight
+    mem.write_extra = 600;
+    fill_write = make_write(line_addr(50, 3), 0, BURST_INCR, 4);
+    host.submit(fill_write);
+    env.wait_cycles(80);
+    for (int c = 0; c < 4; c++) apb.read(REG_FREE_COUNT + 12'(4 * c), free_before[c]);
+    for (int which = 1; which <= 3; which++) begin
+      apb.write(REG_CMD, 32'(which));
+      apb.read(REG_STATUS, status);
+      if (status[ST_INIT_BUSY] || status[ST_FLUSH_BUSY]) tb_error($sformatf("command %0d accepted while enabled", which));
+      refused++;
+      expect_record(1, CAUSE_CMD_REFUSED, which, 0, $sformatf("command %0d while enabled", which), 0);
+    end
+    if (fill_write.done) tb_error("the zero-page fill finished before the commands were tried");
+
+    // disabled, with the fill and a held read still outstanding
+    host.hold_responses = 1;
+    held_read = make_read(line_addr(2, 0), 3, BURST_INCR, 5);
+    host.submit(held_read);
+    while (!held_read.accepted && !stop_requested) @(posedge env.host_vif.clk);
+    env.set_enable(0);
+    apb.read(REG_STATUS, status);
+    if (status[ST_IDLE]) tb_error("STATUS.IDLE set with a fill in flight");
+    for (int which = 1; which <= 3; which++) begin
+      apb.write(REG_CMD, 32'(which));
+      apb.read(REG_STATUS, status);
+      if (status[ST_INIT_BUSY] || status[ST_FLUSH_BUSY]) tb_error($sformatf("command %0d accepted while busy", which));
+      refused++;
+      expect_record(1, CAUSE_CMD_REFUSED, which, 0, $sformatf("command %0d while busy", which), 0);
+    end
+    for (int c = 0; c < 4; c++) apb.read(REG_FREE_COUNT + 12'(4 * c), free_after[c]);
+    if (free_after != free_before)
+      tb_error($sformatf("frame pool registers changed by refused commands: %p, then %p", free_before, free_after));
+    expect_record(0, CAUSE_CMD_REFUSED, 1, 0, "first refused command", 0);
+    expect_error_count(refused, 0, "refused commands");
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE, 0, "CMD_DONE after refused commands");
+    last_progress = cycle;
+    host.hold_responses = 0;
+    wait_txn(fill_write);
+    env.wait_host_idle();
+    mem.write_extra = 0;
+    expect_reg(REG_STATUS, 32'h7e, 32'h2, "STATUS after refused commands");
+    expect_reg(REG_FREE_COUNT, '1, 32'(bm_free_frames()), "free frames after the fill");
+
+    // data written before the refused INIT is still there
+    env.set_enable(1);
+    for (int page = 1; page < 17; page++) read_now(line_addr(page, 0), 63);
+    read_now(line_addr(50, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  // requests stream on every cycle while ENABLE is toggled; the model applies each write in the cycle after its
+  // access phase
+  bit streaming;
+  bit stream_stopped;
+  host_txn stream[$];
+
+  task automatic enable_edge();
+    longint toggles[$];
+    int unsigned at_edge = 0;
+    int unsigned after_edge = 0;
+    streaming = 1;
+    stream_stopped = 0;
+    layout.place(512, 32);
+    env.start();
+    materialize(1, 4);
+    quiet_knobs();
+    stream.delete();
+    fork
+      begin
+        while (streaming && !stop_requested) begin
+          if (host.pending < 48) begin
+            host_txn txn = percent_roll() < 50 ? make_read(line_addr($urandom_range(8, 1), $urandom_range(63, 0))) :
+                make_write(line_addr($urandom_range(4, 1), $urandom_range(63, 0)));
+            host.submit(txn);
+            stream.push_back(txn);
+          end
+          @(negedge env.host_vif.clk);
+        end
+        stream_stopped = 1;
+      end
+    join_none
+    for (int toggle = 0; toggle < 24 && !stop_requested; toggle++) begin
+      env.wait_cycles($urandom_range(30, 3));
+      env.set_enable(toggle % 2);
+      toggles.push_back(env.enable_cycle);
+    end
+    streaming = 0;
+    while (!stream_stopped) @(posedge env.host_vif.clk);
+    env.wait_host_idle();
+
+    // the boundary is only tested when requests were accepted in the access phase and in the cycle after it
+    foreach (toggles[i]) begin
+      bit at = 0;
+      bit next = 0;
+      foreach (stream[j]) begin
+        at |= stream[j].accept_cycle == toggles[i];
+        next |= stream[j].accept_cycle == toggles[i] + 1;
+      end
+      at_edge += at;
+      after_edge += next;
+    end
+    tb_note($sformatf("%0d of %0d ENABLE writes saw an acceptance in their access phase and %0d in the cycle after",
+                      at_edge, toggles.size(), after_edge));
+    if (at_edge < toggles.size() / 2 || after_edge < toggles.size() / 2)
+      tb_error("too few acceptances next to the ENABLE writes");
+    stream.delete();
+    env.flush_and_check();
+  endtask
+
+  // first and last error records under a burst of rejections, and saturation of the count
+  task automatic err_log();
+    host_txn first;
+    host_txn last;
+    longint unsigned rejected;
+    int unsigned count = 0;
+    int cause;
+    int unsigned id;
+    bit [37:0] addr;
+    bit valid;
+    layout.place(512, 32);
+    env.start();
+    quiet_knobs();
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_STAT_LO + 12'(8 * STAT_REJECTED), 32'h1234_5678);
+    read_stat(STAT_REJECTED, rejected);
+    if (rejected != 0) tb_error($sformatf("rejection counter %0d after a write to STAT_LO", rejected));
+    expect_error_count(0, 0, "after ERR_CLEAR");
+    read_record(0, cause, id, addr, valid);
+    if (valid) tb_error("first error record valid after ERR_CLEAR");
+
+    // alone, then a burst, then alone again
+    first = make_read(line_addr(layout.host_pages + 3, 17), 2, BURST_INCR, 8'h5a);
+    host.submit(first);
+    wait_txn(first);
+    count++;
+    env.wait_cycles(20);
+    for (int i = 0; i < 300 && !stop_requested; i++) begin
+      host_txn txn;
+      while (host.pending >= 64 && !stop_requested) @(posedge env.host_vif.clk);
+      if (i % 2) txn = make_read(line_addr(layout.host_pages + i, i % 64), i % 4, BURST_INCR, $urandom_range(255, 0));
+      else txn = make_write(line_addr(1 + i % 8, i % 64), 0, BURST_FIXED, $urandom_range(255, 0));
+      host.submit(txn);
+      count++;
+    end
+    env.wait_host_idle();
+    env.wait_cycles(20);
+    last = make_write(line_addr(7, 9), 3, BURST_INCR, 8'ha7);
+    last.size = 4;
+    host.submit(last);
+    wait_txn(last);
+    count++;
+    env.wait_cycles(10);
+    expect_error_count(count, 0, "after a burst of rejections");
+    expect_record(0, CAUSE_RANGE, 8'h5a, line_addr(layout.host_pages + 3, 17), "burst of rejections");
+    expect_record(1, CAUSE_BURST, 8'ha7, line_addr(7, 9), "burst of rejections");
+    read_stat(STAT_REJECTED, rejected);
+    if (rejected != count) tb_error($sformatf("rejection counter %0d, expected %0d", rejected, count));
+
+    // saturation: the count stops at 0xFFFF with OVERFLOW set, and the records keep moving
+    for (int i = 0; count < 32'h1_0010 && !stop_requested; i++) begin
+      host_txn txn;
+      while (host.pending >= 96 && !stop_requested) @(posedge env.host_vif.clk);
+      if (i % 2) txn = make_read(line_addr(layout.host_pages + 1, 0), 0, BURST_INCR, i % 256);
+      else txn = make_write(line_addr(2, 0), 0, BURST_FIXED, i % 256);
+      host.submit(txn);
+      count++;
+    end
+    env.wait_host_idle();
+    env.wait_cycles(20);
+    last = make_read(line_addr(layout.host_pages + 9, 5), 0, BURST_INCR, 8'h3c);
+    host.submit(last);
+    wait_txn(last);
+    count++;
+    env.wait_cycles(10);
+    expect_error_count(16'hffff, 1, "after saturation");
+    expect_record(0, CAUSE_RANGE, 8'h5a, line_addr(layout.host_pages + 3, 17), "after saturation");
+    expect_record(1, CAUSE_RANGE, 8'h3c, line_addr(layout.host_pages + 9, 5), "after saturation");
+    read_stat(STAT_REJECTED, rejected);
+    if (rejected != count) tb_error($sformatf("rejection counter %0d, expected %0d", rejected, count));
+
+    // ERR_CLEAR empties both records, then the next error is first and last
+    apb.write(REG_ERR_CLEAR, 1);
+    expect_error_count(0, 0, "after the second ERR_CLEAR");
+    for (int which = 0; which < 2; which++) begin
+      read_record(which, cause, id, addr, valid);
+      if (valid || cause != 0 || id != 0 || addr != 0)
+        tb_error($sformatf("%s record not cleared: valid %0d cause %0d id %0d addr %h", which ? "last" : "first",
+                           valid, cause, id, addr));
+    end
+    write_now(line_addr(3, 2), 2, BURST_WRAP, 8'h11);
+    env.wait_cycles(10);
+    expect_error_count(1, 0, "one more rejection");
+    expect_record(0, CAUSE_BURST, 8'h11, line_addr(3, 2), "one more rejection");
+    expect_record(1, CAUSE_BURST, 8'h11, line_addr(3, 2), "one more rejection");
     env.flush_and_check();
   endtask
 

@@ -46,6 +46,7 @@ module tb_meta_cache;
   mc_req_t                    req;
   meta_entry_t                req_entry;
   logic                       hold;
+  logic                       hold_prev = 1'b0;
   logic                       rsp_valid;
   mc_rsp_t                    rsp;
   logic                       s3_pin;
@@ -624,6 +625,7 @@ module tb_meta_cache;
 
   task automatic cycle_body();
     if (!rst_n) begin
+      hold_prev = 1'b0;
       return;
     end
 
@@ -650,7 +652,8 @@ module tb_meta_cache;
     req_valid = 1'b0;
     req = '0;
     req_entry = valid_entry();
-    if (!hold && ready_q.size() != 0 && $urandom_range(0, 99) < issue_percent) begin
+    // the cache asks for its bubble one cycle ahead, as the pipeline loads stage 1
+    if (!hold_prev && ready_q.size() != 0 && $urandom_range(0, 99) < issue_percent) begin
       op_t o;
       o = ready_q.pop_front();
       o.issue_cycle = cycle;
@@ -663,6 +666,7 @@ module tb_meta_cache;
     end
     epoch_drive = epoch;
     epoch_history[cycle%EPOCH_HISTORY] = epoch;
+    hold_prev = hold;
   endtask
 
   function automatic int outstanding();
