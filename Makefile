@@ -13,9 +13,9 @@ export FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab model synth synth-timing pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants model synth synth-timing pnr clean
 
-all: lint test elab
+all: lint test elab mutants
 
 # every shipped build: the block, and the units built and tested alone
 BUILDS := rtl/bic.f:bic_top rtl/lz4dec.f:bic_lz4_dec rtl/lz4enc.f:bic_lz4_enc \
@@ -52,6 +52,10 @@ elab:
 	  ELAB_TOP=$$top ELAB_FILE_LIST=$$list ELAB_DIR=$(BUILD)/elab/$$top \
 	    yosys -q -l $(BUILD)/elab/$$top/elab.log -c scripts/elab.tcl; \
 	done
+
+# planted faults of the units listed in dv/mutants/enabled_units.txt
+mutants:
+	bash scripts/mutants.sh run
 
 model:
 	@if [ ! -f dv/protocol/run.sh ]; then echo "model: dv/protocol/run.sh is missing"; exit 1; fi

@@ -26,7 +26,7 @@ Ordinary operation
      - corruption, leak
      - A migration slot is claimed in stage 3 in the decision cycle and is seen by the
        next stage 1 compare. Stage 3 compares the page against every slot again (see S2).
-     - ``zero_two_writes`` (top), ``hazard_claim_once`` (hazard unit)
+     - top: ``zero_two_writes``, ``proto_two_writes``; hazard unit: ``two_writes_zero_page``
    * - O2
      - A write parks on a zero-page fill, a read of the same line parks on the write, and
        a second read of the same ID returns zeros but waits for the first read's response.
@@ -35,7 +35,7 @@ Ordinary operation
      - hang
      - Each tag has an access-done point separate from its response. Replays and the
        commit drain wait only for access done.
-     - ``o2_drain_order`` (top), ``hazard_o2`` (hazard unit)
+     - top: ``o2_drain_order``; hazard unit: ``drain_deadlock``
    * - O3
      - The zero-fill beats and the replayed host write to line 0 are both outstanding on
        different IDs and the memory completes the host write first, so the zeros land on
@@ -43,7 +43,7 @@ Ordinary operation
      - corruption, double owner
      - A copy phase ends at the B of its last write. A location is freed only after all
        its writes have their B. A stack refill waits for the B of any spill to its line.
-     - ``zero_fill_race`` (top, reordering DRAM model)
+     - top: ``zero_fill_race`` (the DRAM model completes IDs in any order)
    * - O4
      - A policy promotion stalls mid-block when the cap goes to zero and blocks every host
        cold read, or a stream of host cold reads starves a write-triggered promotion.
@@ -51,13 +51,13 @@ Ordinary operation
      - A decode job starts only with its whole input buffered and room at its
        destination. Host jobs and promotions have their own history contexts, and
        promotions that a host write waits on rank with host jobs by age.
-     - not built yet (cold tier)
+     - decompressor unit: ``preempt`` and ``urgent`` tests; not yet at the top level
    * - O5
      - A pointer-table block of about 126 sequences at one sequence per cycle puts the
        last line of a cold read at about 170 cycles.
      - target missed
      - The decoder's output window completes up to two sequences per cycle.
-     - not built yet (cold tier)
+     - decompressor unit: decode rate printed per corpus; not yet at the top level
 
 Limits, errors and mode changes
 -------------------------------
@@ -77,15 +77,15 @@ Limits, errors and mode changes
      - hang
      - A host-triggered migration that cannot get a frame is refused. Its waiting writes
        get SLVERR and the allocation-failure interrupt.
-     - ``frame_exhaust`` (top)
+     - top: ``frame_exhaust``
    * - L2
      - A write waits on the promotion of a page whose stream is corrupt. The promotion
        aborts and the write either stays parked or starts the same promotion again.
      - hang
      - Every request waiting on an aborted migration completes with SLVERR and is not
        replayed. The aborted migration returns its new frame once its writes have their B.
-     - ``hazard_abort`` (hazard unit) for the pipeline rule; the corrupt-stream case is not
-       built yet
+     - hazard unit: ``abort`` for the pipeline rule; the corrupt-stream case is not built
+       yet
    * - L3
      - With the cap at zero, INIT and FLUSH never finish, and three capped policy
        demotions pinned in one set leave a host zero-page fill no way to pin.
@@ -93,21 +93,22 @@ Limits, errors and mode changes
      - INIT, FLUSH and allocator traffic are host class. A cap of zero stops new policy
        migrations while those in flight finish in the host class. Policy migrations pin
        at most two ways of a set, host-triggered ones a third.
-     - ``cap_zero`` (top), ``meta_pin_limits`` (metadata cache unit)
+     - top: ``cap_zero``; metadata cache unit: ``pin_limits``
    * - L4
      - INIT during a promotion resets the bump pointer while the promotion still holds a
        frame from it, so the frame is later given to a second page.
      - corruption
      - INIT and FLUSH are accepted only while ENABLE is clear and the block is idle.
        Otherwise they are ignored and logged.
-     - ``cmd_while_busy`` (top)
+     - top: ``cmd_while_busy``, ``cmd_refused_inflight``
    * - L5
      - A metadata write-back fails after the page's old extent was reused, so a later
        miss reads the stale entry and returns another page's data with OKAY.
      - corruption
      - A write-back or spill BRESP error, or a refill RRESP error, puts the block in the
        fatal state until INIT.
-     - ``meta_wb_error`` (metadata cache unit); top-level fatal test not yet written
+     - top: ``fatal_wb``; metadata cache unit: ``wb_error``. The spill and refill causes
+       have no test yet
 
 Budgets
 -------
@@ -127,31 +128,33 @@ Budgets
      - target missed
      - Two sequences per cycle and a separate history context for host jobs. The 4-byte
        match case is measured and listed if it misses.
-     - not built yet (cold tier)
+     - decompressor unit: rate and cycles to the last line printed, the 4-byte match case
+       listed as a known issue; the 160-cycle figure is not yet measured at the top level
    * - B2
      - With one 1 KB block buffer the compressor idles about 30 cycles per block and
        reaches 6.5 input bytes per cycle.
      - target missed
      - A 2 KB ping-pong block buffer and hash valid bits in flops.
-     - not built yet (compressor)
+     - compressor unit: input rate over back-to-back pages printed (8.0 bytes per cycle)
    * - B3
      - A raw block starting at extent byte 300 covers 17 beats and can never fit a 16-beat
        input slot, and a 3 KB extent at 0xA00 crosses a DRAM 4 KB boundary.
      - hang
      - 17-beat input slots, and fetches are split at 4 KB boundaries.
-     - split: ``mem_split`` (top, DRAM model checks every burst); input slots not built yet
+     - top: ``mem_split`` (the DRAM model checks every burst); decompressor unit: the raw
+       17-beat case at every byte alignment
    * - B4
      - Finding the lowest of 256 counts in one cycle takes about 5 ns.
      - timing
      - A candidate table in flops with a hint queue and a pipelined minimum tree.
-     - not built yet (policy)
+     - policy unit: replacement and masking tests; not yet in ``bic_top``
    * - B5
      - Every access dirties the hotness field, so uniform traffic beyond the cache drops
        well below 90% of port bandwidth.
      - target missed beyond the cache
      - The throughput target is measured over a footprint whose metadata stays in the
        cache, and larger footprints are reported.
-     - ``perf_hot_random`` (top, both footprints printed)
+     - top: ``perf_hot_random`` and ``perf_hot_large`` (both figures printed)
 
 Second review
 -------------
@@ -172,7 +175,8 @@ Second review
      - corruption
      - A slot's drain set includes every request of the page issued before the slot
        became visible, and a demotion's frame reads wait until that set is empty.
-     - pipeline rule: ``hazard_quiet_prior`` (hazard unit); demotion not built yet
+     - hazard unit: the quiet monitor in every random test; Murphi models (both fail
+       with the fix removed); top ``demote_write_race`` waits for demotion
    * - S2
      - Writes to lines 0 and 1 of a cold page enter stage 1 one cycle apart. The second
        was compared before the first claimed its slot, so both claim a slot and the
@@ -180,32 +184,36 @@ Second review
      - corruption
      - Stage 3 compares the page with every slot, including one claimed in the previous
        cycle, and parks on a match instead of claiming.
-     - ``zero_two_writes`` (top), ``hazard_claim_once`` (hazard unit)
+     - top: ``zero_two_writes``, ``proto_two_writes``; hazard unit:
+       ``two_writes_zero_page``; Murphi models (both fail with the fix removed)
    * - S3
      - A corrupt cold block delivers wrong lines to the read buffer before validation
        rejects the block, so a read can return bad data with OKAY depending on timing.
      - corruption
      - A cold burst starts on R only after every block job it uses has been validated to
        the end of its block, so the response is SLVERR whatever the timing.
-     - rule in the specification; not built yet (cold tier)
+     - rule in the specification; decompressor unit: completion only after the whole
+       block is validated (corrupt stream tests); not yet at the top level
    * - S4
      - A capped policy promotion holds both decompressor input slots, so a host cold read
        has nowhere to fetch and waits for the cap.
      - hang
      - Host jobs and promotions have separate input slots, so a policy promotion never
        occupies a host slot.
-     - not built yet (cold tier)
+     - decompressor unit: separate input slots, ``preempt`` and ``urgent`` tests; not yet
+       at the top level
    * - S5
      - A legal narrow INCR write of 256 beats fills the 128-beat write buffer before its
        last beat, so it is never accepted and blocks every later write.
      - hang
      - AW is taken before its W data, and the beats of a rejected write are discarded as
        they arrive. A rejected read needs no read buffer slots.
-     - ``narrow_long`` (top)
+     - top: ``narrow_long``
    * - S6
      - A text block of 113 sequences of 4 literals and a 5-byte match decodes at one
        sequence per cycle, giving 167 cycles to the last line.
      - target missed
      - The output window is filled across sequence boundaries, carrying the rest of a run
        into the next cycle, and the budget counts the input beats.
-     - not built yet (cold tier)
+     - decompressor unit: the 113-sequence block decodes at 14 bytes per cycle; not yet at
+       the top level

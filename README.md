@@ -1,0 +1,138 @@
+# Butternut-IMC
+
+Butternut-IMC is an inline memory compression and tiering controller for one DDR5
+subchannel of a CXL Type-3 memory expander. It presents up to 256 GB of host space over up
+to 64 GB of DRAM. Every 4 KB host page is a zero page, a hot page in a 4 KB frame, or a cold
+page stored as four LZ4 blocks in one extent, and a 16-byte metadata entry per page in DRAM
+says which. The block is written in SystemVerilog for one clock at 320 MHz in ASAP7.
+
+```
+             host AXI4 (512 b)                               APB4       irq
+                    |                                          |          ^
+   +----------------v-----------------+                 +------v----------+------+
+   | bic_host_port                    |                 | bic_csr                |
+   |  bic_host_axi: tags, buffers,    |<--- cfg --------|  registers, INIT clear,|
+   |    per-ID order                  |                 |  statistics, error log |
+   |  bic_host_pipe: 3-stage pipeline,|                 +------------------------+
+   |    hazard table, slots           |
+   +--+-----------+----------+--------+
+      |           |          |  claims, ops     +--------------+     +-----------+
+      |   +-------v------+   +----------------->| bic_migrate  |<--->| bic_alloc |
+      |   |bic_meta_cache|                      | eight slots  |     | 6 pools   |
+      |   | 2048 x 4-way |                      +------+-------+     +-----+-----+
+      |   +-------+------+                             |                   |
+   +--v-----------v------------------------------------v-------------------v--+
+   | bic_mem_port: host class before migration class, cap, 64 + 64 IDs       |
+   +------------------------------------+-------------------------------------+
+                                        |
+                               memory AXI4 (512 b)
+
+   built and tested alone, not yet in bic_top: bic_lz4_dec, bic_lz4_enc, bic_policy
+```
+
+## Features
+
+Working in `bic_top` and tested at the top level:
+
+- AXI4 host subordinate (512-bit, 38-bit address, INCR and WRAP) with 64 read and 64 write
+  tags, 128-beat read and write buffers, per-ID response order, and rejection of
+  unsupported bursts, out-of-range addresses and requests while disabled.
+- Acceptance-order memory semantics: every read returns the latest write accepted before
+  it. A hazard table of 128 tag entries and 8 migration entries parks and replays
+  conflicting requests.
+- Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning).
+- Zero pages: reads return zeros without a memory access, and the first write gives the
+  page a frame through a zero-page fill, refused with SLVERR and an interrupt when no frame
+  is free above the reserve.
+- Space allocator with free stacks in DRAM for frames and five extent classes.
+- AXI4 memory manager with 64 reads and 64 writes outstanding, two traffic classes, a
+  bandwidth cap for migration traffic and 4 KB splitting.
+- APB4 registers for layout, commands (INIT, FLUSH, ENABLE), pool status, 48-bit
+  statistics, an error log of the first and last error, interrupts and the fatal state.
+  The register header is `sw/bic_regs.h`.
+
+Built and tested alone with testbenches of their own, not yet connected in `bic_top`: the
+LZ4 decompressor (16 output bytes per cycle, two history contexts, full stream
+validation), the LZ4 compressor (8 input bytes per cycle, banked hash table, raw
+fallback) and the hotness and policy unit (candidate table, pipelined minimum search,
+demotion scanner).
+
+The interface is specified in `doc/interface.rst`, the units in
+`doc/microarchitecture.rst`, the review findings in `doc/design_review.rst`, the Murphi
+models in `doc/protocol_model.rst` and the proofs in `doc/formal.rst`.
+
+## Running
+
+```
+make lint test elab mutants
+```
+
+This is the test command that CI runs, after `.ci/run` has installed the packages it uses.
+`make test` prints every measurement and ends with a line `N passed, N failed`. Tests
+listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
+Outside CI, `make model` runs the Murphi models with rumur, `make formal` the SymbiYosys
+proofs, `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
+`make pnr` runs the whole flow.
+
+Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Icarus Verilog 13 and
+Verible come with the machine image. liblz4 comes from Debian's `liblz4-dev` and rumur
+from Debian's `rumur`.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| rtl/ | design; file lists `bic.f` (the block), `lz4dec.f`, `lz4enc.f`, `policy.f` |
+| dv/tb, dv/model | top-level testbench and C reference model |
+| dv/unit | testbenches of the metadata cache, hazard table, LZ4 units and policy unit |
+| dv/tests | test list, known issues, corpus generators |
+| dv/protocol, dv/formal | Murphi models, SymbiYosys proofs |
+| dv/mutants | table of planted faults |
+| doc/ | specification and design notes |
+| syn/ | OpenROAD flow configuration and constraints |
+| sw/ | register header |
+| scripts/ | elaboration, timing and mutant scripts |
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| hot read hit, added latency over the DRAM model's 26 cycles | at most 6 | 6 | `make test` (perf_latency) |
+| hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
+| random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
+| random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
+| compressor input rate over back-to-back pages | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
+| compressed size against liblz4 default, per corpus | at most 1.15 | 1.000 to 1.062 | `make test` (unit lz4_enc) |
+| decompressor output rate, corpus blocks | 16 B per cycle | 12.2 to 14.2 | `make test` (unit lz4_dec) |
+| cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
+
+The decompressor rate counts every cycle from the last input beat to the last output
+line, including about 8 cycles of pipeline start-up per block. Its window produces 16
+bytes per cycle in steady state.
+
+## Known issues
+
+- The cold tier is not yet in `bic_top`. The LZ4 decompressor, the LZ4 compressor and the
+  policy unit are built and pass their own testbenches, but cold reads, promotion,
+  demotion and policy migrations are not connected, and an access to a cold page is
+  answered with SLVERR (cause `META`). The cold-read latency target is therefore not
+  measured.
+- A block made only of 4-byte matches decodes at 7.6 bytes per cycle, 179.5 cycles from
+  job submission to the last line in the unit testbench (the architecture expected about
+  170 and named this case a known limit).
+- The compressor runs below 8 input bytes per cycle (7.3 to 7.6) on data with more than
+  one sequence per 8 input bytes, because its output stage takes one sequence per cycle.
+  The corpora run at 8.0.
+- Timing at 320 MHz has not been closed: see the synthesis figures above when present.
+- A pipeline error record that waits in the record backlog during a sustained error storm
+  can carry the AXI ID of the tag's next owner.
+- The request pipeline stops intake while a live request is 126 loads old, so a request
+  parked on a very slow migration throttles intake until it completes.
+- The metadata cache has no proof of forward progress when three ways of a set are pinned
+  and misses to that set keep evicting fresh fills. The random tests always progressed.
+- A request that parks in stage 2 and later replays updates its page's hotness twice, and
+  the 8-bit epoch stamp wraps after 256 epochs.
+- The spill and refill causes of the fatal state have no top-level test.
+- The gate-level check of the synthesized netlist and the layout (`make pnr`) have not
+  been run.
+- Line coverage is not collected yet.
