@@ -13,7 +13,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth synth-timing pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants model formal formal-sim synth synth-timing pnr clean
 
 all: lint test elab mutants
 
@@ -56,6 +56,13 @@ elab:
 # planted faults of the units listed in dv/mutants/enabled_units.txt
 mutants:
 	bash scripts/mutants.sh run
+
+# bounded SymbiYosys proofs and the same properties as concurrent assertions in Verilator
+formal:
+	$(MAKE) -C dv/formal formal
+
+formal-sim:
+	$(MAKE) -C dv/formal formal-sim
 
 model:
 	@if [ ! -f dv/protocol/run.sh ]; then echo "model: dv/protocol/run.sh is missing"; exit 1; fi
