@@ -140,7 +140,7 @@ one() {
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$copy/"
   if ! apply_one "$copy" "$file" "$line" "$old" "$new"; then
     status="line gone"
   elif ! build_test "$copy" "$test" "$copy/run.log"; then
