@@ -56,6 +56,9 @@ class bic_env;
   bit command_busy;
   longint enable_cycle;
 
+  // metadata entries that a test wrote into DRAM on purpose, returned to zero before the image check
+  longint unsigned planted_pages[$];
+
   function new(virtual bic_host_if host_vif, virtual bic_mem_if mem_vif, virtual bic_apb_if apb_vif);
     this.host_vif = host_vif;
     host = new(host_vif);
@@ -259,9 +262,19 @@ class bic_env;
       apb.read(REG_CACHED + 12'(16 * c), value[3]);
       bm_set_pool_status(c, value[1], value[2], value[3], value[0]);
     end
+    foreach (planted_pages[i]) write_entry(planted_pages[i], '0);
     if (bm_check_dram(strict_tier) != 0) tb_error("DRAM image check after FLUSH failed");
     if (reenable && was_enabled) set_enable(1);
   endtask
+
+  // writes one metadata entry straight into the DRAM store
+  function automatic void write_entry(longint unsigned page, bit [127:0] entry);
+    longint unsigned addr = longint'(layout.meta_base) * 512 + 16 * page;
+    int unsigned offset = int'(addr & 63);
+    bit [511:0] data = '0;
+    data[8*offset+:128] = entry;
+    dram_write_line(addr & ~64'h3f, data, 64'hffff << offset);
+  endfunction
 
   // asserts reset for some cycles, starting at a negedge
   task automatic pulse_reset(int unsigned cycles);

@@ -66,7 +66,17 @@ class mem_agent;
   mem_range regions[$];
   mem_range read_errors[$];
   mem_range write_errors[$];
+  mem_range slow[$];
+  int unsigned slow_extra;
   mem_range watch;
+
+  // failed transfers, as burst start and the cycle of the error response
+  longint unsigned failed_read_burst[$];
+  longint unsigned failed_read_beat[$];
+  longint failed_read_cycle[$];
+  longint unsigned failed_write_burst[$];
+  int unsigned failed_write_len[$];
+  longint failed_write_cycle[$];
 
   // statistics
   longint ar_count;
@@ -157,6 +167,57 @@ class mem_agent;
     write_errors.delete();
   endfunction
 
+  // transfers touching a slow range take slow_extra more cycles
+  function automatic void add_slow(longint unsigned low, longint unsigned bytes);
+    mem_range range = new(low, low + bytes, "slow");
+    slow.push_back(range);
+  endfunction
+
+  function automatic longint slow_delay(bit [35:0] addr, int unsigned len);
+    for (int i = 0; i <= len; i++) if (in_ranges(slow, longint'(addr) + 64 * i)) return slow_extra;
+    return 0;
+  endfunction
+
+  function automatic void clear_failures();
+    failed_read_burst.delete();
+    failed_read_beat.delete();
+    failed_read_cycle.delete();
+    failed_write_burst.delete();
+    failed_write_len.delete();
+    failed_write_cycle.delete();
+  endfunction
+
+  // the address of a failed transfer inside a range, as burst start or any beat, or -1
+  function automatic longint first_failure(bit write, longint unsigned low, longint unsigned bytes,
+                                           output longint when);
+    when = -1;
+    if (write) begin
+      foreach (failed_write_burst[i])
+        for (int b = 0; b <= failed_write_len[i]; b++)
+          if (failed_write_burst[i] + 64 * b >= low && failed_write_burst[i] + 64 * b < low + bytes) begin
+            when = failed_write_cycle[i];
+            return longint'(failed_write_burst[i]);
+          end
+    end else begin
+      foreach (failed_read_beat[i])
+        if (failed_read_beat[i] >= low && failed_read_beat[i] < low + bytes) begin
+          when = failed_read_cycle[i];
+          return longint'(failed_read_beat[i]);
+        end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit failed_address(bit write, longint unsigned addr);
+    if (write) begin
+      foreach (failed_write_burst[i])
+        if (addr >= failed_write_burst[i] && addr < failed_write_burst[i] + 64 * (failed_write_len[i] + 1)) return 1;
+    end else begin
+      foreach (failed_read_beat[i]) if (addr == failed_read_beat[i] || addr == failed_read_burst[i]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit in_ranges(mem_range ranges[$], longint unsigned addr);
     foreach (ranges[i]) if (addr >= ranges[i].low && addr < ranges[i].high) return 1;
     return 0;
@@ -197,7 +258,7 @@ class mem_agent;
     for (int i = 0; i <= txn.len; i++)
       if (in_ranges(write_errors, longint'(txn.addr) + 64 * i)) txn.resp = RESP_SLVERR;
     txn.ready_cycle = (txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle) + latency +
-        extra_delay(txn.len) + write_extra;
+        extra_delay(txn.len) + write_extra + slow_delay(txn.addr, txn.len);
     writes.push_back(txn);
   endfunction
 
@@ -239,7 +300,12 @@ class mem_agent;
                                    txn.data[0][127:0]));
       if (txn.resp == RESP_OKAY)
         for (int i = 0; i <= txn.len; i++) dram_write_line(longint'(txn.addr) + 64 * i, txn.data[i], txn.strobe[i]);
-      else write_errors_sent++;
+      else begin
+        write_errors_sent++;
+        failed_write_burst.push_back(longint'(txn.addr));
+        failed_write_len.push_back(txn.len);
+        failed_write_cycle.push_back(cycle);
+      end
       write_id_busy[txn.id] = 0;
       write_active = null;
       write_presented = 0;
@@ -248,6 +314,11 @@ class mem_agent;
 
     if (vif.rvalid && vif.rready) begin
       r_beats++;
+      if (vif.rresp != RESP_OKAY) begin
+        failed_read_burst.push_back(longint'(read_active.addr));
+        failed_read_beat.push_back(longint'(read_active.addr) + 64 * read_active.beat);
+        failed_read_cycle.push_back(cycle);
+      end
       if (trace) tb_note($sformatf("mem R id %0d addr %h beat %0d resp %0d data %h", read_active.id,
                                    longint'(read_active.addr) + 64 * read_active.beat, read_active.beat, vif.rresp,
                                    vif.rdata[127:0]));
@@ -274,7 +345,7 @@ class mem_agent;
       txn.id = vif.arid;
       txn.addr = vif.araddr;
       txn.len = vif.arlen;
-      txn.ready_cycle = cycle + latency + extra_delay(txn.len);
+      txn.ready_cycle = cycle + latency + extra_delay(txn.len) + slow_delay(txn.addr, txn.len);
       reads.push_back(txn);
       if (trace) tb_note($sformatf("mem AR id %0d addr %h len %0d", txn.id, txn.addr, txn.len));
       ar_count++;

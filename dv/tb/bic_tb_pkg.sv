@@ -81,12 +81,30 @@ package bic_tb_pkg;
   localparam int CAUSE_ALLOC = 8;
   localparam int CAUSE_CMD_REFUSED = 9;
   localparam int CAUSE_INIT_CFG = 10;
+  localparam int CAUSE_MIG_MEM = 11;
   localparam int CAUSE_FATAL_WB = 12;
+  localparam int CAUSE_FATAL_SPILL = 13;
+  localparam int CAUSE_FATAL_REFILL = 14;
   localparam int CAUSE_FATAL_STATE = 15;
 
   // statistics counters
-  localparam int STAT_REJECTED = 21;
+  localparam int STAT_READ_ZERO = 0;
+  localparam int STAT_READ_HOT = 1;
+  localparam int STAT_READ_COLD = 2;
+  localparam int STAT_WRITE_ZERO = 3;
+  localparam int STAT_WRITE_HOT = 4;
+  localparam int STAT_WRITE_COLD = 5;
+  localparam int STAT_META_HIT = 6;
+  localparam int STAT_META_MISS = 7;
+  localparam int STAT_META_WRITEBACK = 8;
+  localparam int STAT_ZERO_FILL = 9;
+  localparam int STAT_PROMOTE = 10;
+  localparam int STAT_DEMOTE = 11;
+  localparam int STAT_DEMOTE_ABORT = 12;
+  localparam int STAT_MIG_ERROR = 13;
   localparam int STAT_ALLOC_REFUSED = 14;
+  localparam int STAT_REJECTED = 21;
+  localparam int STATS = 22;
 
   localparam int POOLS = 6;
   localparam int unsigned POOL_UNITS[POOLS] = '{8, 1, 2, 3, 4, 6};

@@ -264,6 +264,11 @@ class bic_test;
       "regs_header": regs_header();
       "regs_access": regs_access();
       "init_bad_layout": init_bad_layout();
+      "fatal_spill": fatal_spill();
+      "fatal_refill": fatal_refill();
+      "meta_invalid": meta_invalid();
+      "irq_causes": irq_causes();
+      "stats_basic": stats_basic();
       "perf_latency": perf_latency();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
@@ -1572,6 +1577,638 @@ class bic_test;
     if (targeted) print_figure($sformatf("hot random 64 B, %0d pages (%s)", pages, label), 100.0 * rate, 90.0, 0, "%");
     else $display("MEASURE %-44s %8.2f %% (reported only)", $sformatf("hot random 64 B, %0d pages (%s)", pages, label),
                   100.0 * rate);
+    env.flush_and_check();
+  endtask
+
+  // fatal state
+
+  task automatic read_pool(int c, output bit [31:0] value[4]);
+    apb.read(REG_FREE_COUNT + 12'(16 * c), value[0]);
+    apb.read(REG_STACK_DEPTH + 12'(16 * c), value[1]);
+    apb.read(REG_BUMP + 12'(16 * c), value[2]);
+    apb.read(REG_CACHED + 12'(16 * c), value[3]);
+    tb_note($sformatf("pool %0d: free %0d, stack depth %0d, bump %0d, cached %0d", c, value[0], value[1], value[2],
+                      value[3]));
+  endtask
+
+  // fills whose frame writes fail are aborted and give their frames back
+  task automatic abort_fills(longint unsigned page_low, int unsigned count);
+    mem.inject_write_error(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+    for (int i = 0; i < count; i++) begin
+      host_txn txn = make_write(line_addr(page_low + i, i % 64), 0, BURST_INCR, 30 + i % 8);
+      txn.force_error = 1;
+      host.submit(txn);
+    end
+    env.wait_host_idle();
+    mem.clear_errors();
+  endtask
+
+  // STATUS, IRQ and the first record after the error on a free stack
+  task automatic expect_fatal(int cause, longint unsigned low, longint unsigned bytes, bit write, string what);
+    bit [31:0] status;
+    int seen_cause;
+    int unsigned seen_id;
+    bit [37:0] seen_addr;
+    bit valid;
+    longint when;
+    if (mem.first_failure(write, low, bytes, when) < 0) begin
+      tb_error($sformatf("%s: the DRAM model sent no error in the free stack", what));
+      return;
+    end
+    env.wait_cycles(20);
+    apb.read(REG_STATUS, status);
+    if (!status[ST_FATAL]) tb_error($sformatf("%s: STATUS %h without FATAL", what, status));
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_FATAL, 32'(1) << IRQ_FATAL, what);
+    if (!apb.vif.irq) tb_error($sformatf("%s: IRQ low with FATAL enabled", what));
+    read_record(0, seen_cause, seen_id, seen_addr, valid);
+    if (!valid || seen_cause != cause || seen_id != 0 || !mem.failed_address(write, longint'(seen_addr)))
+      tb_error($sformatf("%s: first record valid %0d cause %0d id %0d addr %h, expected cause %0d id 0 and the address of a failed %s",
+                         what, valid, seen_cause, seen_id, seen_addr, cause, write ? "spill" : "refill"));
+  endtask
+
+  // every new request is rejected at acceptance, counted and logged with its own address and ID
+  task automatic fatal_requests(string what);
+    longint unsigned count_before;
+    longint unsigned count_after;
+    bm_set_fatal(1);
+    read_stat(STAT_REJECTED, count_before);
+    for (int i = 0; i < 6 && !stop_requested; i++) begin
+      bit [37:0] addr = line_addr(1 + i, 8 + i) | 38'(5 * i + 1);
+      host_txn txn = i % 2 ? make_read(addr, i, BURST_INCR, 60 + i) : make_write(addr, i, BURST_INCR, 60 + i);
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, what);
+      if (txn.resp_seen.size() != (txn.write ? 1 : i + 1))
+        tb_error($sformatf("%s: %s answered with %0d responses", what, txn.describe(), txn.resp_seen.size()));
+      env.wait_cycles(4);
+      expect_last_error(CAUSE_FATAL_STATE, txn.id, addr, what);
+    end
+    read_stat(STAT_REJECTED, count_after);
+    if (count_after - count_before != 6)
+      tb_error($sformatf("%s: rejection counter moved by %0d, expected 6", what, count_after - count_before));
+  endtask
+
+  // INIT leaves the fatal state and traffic works again
+  task automatic leave_fatal();
+    bit [31:0] status;
+    mem.clear_errors();
+    mem.slow.delete();
+    mem.slow_extra = 0;
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    env.init_block();
+    apb.read(REG_STATUS, status);
+    if (status[ST_FATAL]) tb_error("INIT did not clear STATUS.FATAL");
+    env.set_enable(1);
+    materialize(1, 8);
+    busy_knobs();
+    random_traffic(300, 1, 12, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // FLUSH spills every cached free pointer, and the spill gets a BRESP error
+  task automatic fatal_spill();
+    bit [31:0] pool[4];
+    longint unsigned stack_low;
+    longint unsigned stack_bytes;
+    layout.place(512, 32);
+    layout.frame_reserve = 0;
+    env.start();
+    materialize(1, 6);
+    read_pool(0, pool);
+    if (pool[3] == 0) begin
+      abort_fills(100, 8);
+      read_pool(0, pool);
+    end
+    if (pool[3] == 0) begin
+      tb_error("no free frame pointer is held on chip, so FLUSH has nothing to spill");
+      return;
+    end
+
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    stack_low = longint'(layout.stack_base[0]) * 512;
+    stack_bytes = longint'(layout.pool_count[0]) * 4;
+    mem.clear_failures();
+    mem.inject_write_error(stack_low, stack_bytes);
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_FATAL);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    env.wait_status(ST_FLUSH_BUSY, 0);
+    env.wait_status(ST_IDLE, 1);
+    expect_fatal(CAUSE_FATAL_SPILL, stack_low, stack_bytes, 1, "spill error");
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE, 32'(1) << IRQ_CMD_DONE, "CMD_DONE after the failed FLUSH");
+    fatal_requests("request after a spill error");
+
+    // setting ENABLE does not leave the fatal state
+    apb.write(REG_CTRL, 1);
+    fatal_requests("request after a spill error with ENABLE written");
+    leave_fatal();
+  endtask
+
+  // after FLUSH has put free frames into the DRAM stack, an allocation refills from it and gets an RRESP error
+  task automatic fatal_refill();
+    bit [31:0] pool[4];
+    host_txn pending_ops[$];
+    longint unsigned stack_low;
+    longint unsigned stack_bytes;
+    longint fatal_cycle = -1;
+    int unsigned unanswered = 0;
+    bit [31:0] count;
+    layout.place(512, 24);
+    layout.frame_reserve = 0;
+    env.start();
+    materialize(1, 4);
+    env.flush_and_check();
+    read_pool(0, pool);
+    if (pool[1] == 0) begin
+      abort_fills(100, 8);
+      env.flush_and_check();
+      read_pool(0, pool);
+    end
+    if (pool[1] == 0) begin
+      tb_error("FLUSH left no free frame pointer in the DRAM stack, so no refill can be provoked");
+      return;
+    end
+
+    // page 1 answers slowly, so requests to it are still unanswered when the refill fails
+    mem.slow_extra = 3000;
+    mem.add_slow(longint'(bm_dram_entry_loc(1)) * 512, 4096);
+    stack_low = longint'(layout.stack_base[0]) * 512;
+    stack_bytes = longint'(layout.pool_count[0]) * 4;
+    mem.clear_failures();
+    mem.inject_read_error(stack_low, stack_bytes);
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_FATAL);
+    for (int i = 0; i < layout.pool_count[0] + 2 && fatal_cycle < 0 && !stop_requested; i++) begin
+      host_txn txn = make_write(line_addr(1, 2 * i), 0, BURST_INCR, 64 + i);
+      txn.allow_error = 1;
+      host.submit(txn);
+      pending_ops.push_back(txn);
+      txn = make_read(line_addr(1, 2 * i + 1), 0, BURST_INCR, 96 + i);
+      txn.allow_error = 1;
+      host.submit(txn);
+      pending_ops.push_back(txn);
+      txn = make_write(line_addr(200 + i, i % 64), 0, BURST_INCR, 7);
+      txn.allow_error = 1;
+      host.submit(txn);
+      pending_ops.push_back(txn);
+      wait_txn(txn);
+      env.wait_cycles(30);
+      void'(mem.first_failure(0, stack_low, stack_bytes, fatal_cycle));
+    end
+    env.wait_host_idle();
+    if (fatal_cycle < 0) begin
+      read_pool(0, pool);
+      tb_error("the frame pool was used up without a refill read of the free stack");
+      return;
+    end
+    tb_note($sformatf("refill error at %0d", fatal_cycle));
+    expect_fatal(CAUSE_FATAL_REFILL, stack_low, stack_bytes, 0, "refill error");
+
+    // requests not answered when the refill failed complete with SLVERR, each logged
+    foreach (pending_ops[i])
+      if (pending_ops[i].done_cycle > fatal_cycle + 50) begin
+        unanswered++;
+        check_txn_resp(pending_ops[i], RESP_SLVERR, "request unanswered when the refill failed");
+      end
+    if (unanswered == 0) tb_error("no request was outstanding when the refill failed");
+    apb.read(REG_ERR_COUNT, count);
+    if (count[15:0] < unanswered + 1)
+      tb_error($sformatf("ERR_COUNT %0d after a refill error and %0d requests answered in the fatal state", count[15:0],
+                         unanswered));
+    expect_last_cause(CAUSE_FATAL_STATE, "last request answered in the fatal state");
+    fatal_requests("request after a refill error");
+    leave_fatal();
+  endtask
+
+  // invalid metadata
+
+  function automatic bit [127:0] entry_bits(int unsigned tier, int unsigned mig, int unsigned cls, longint unsigned loc,
+                                            int unsigned len0 = 0, int unsigned len1 = 0, int unsigned len2 = 0,
+                                            int unsigned len3 = 0);
+    bit [127:0] entry = '0;
+    entry[1:0] = 2'(tier);
+    entry[3:2] = 2'(mig);
+    entry[6:4] = 3'(cls);
+    entry[34:8] = 27'(loc);
+    entry[50:40] = 11'(len0);
+    entry[61:51] = 11'(len1);
+    entry[72:62] = 11'(len2);
+    entry[83:73] = 11'(len3);
+    return entry;
+  endfunction
+
+  task automatic meta_invalid();
+    bit [127:0] entries[$];
+    string rules[$];
+    longint unsigned frames;
+    longint unsigned pages[$];
+    bit [31:0] count;
+    layout.place(1024, 128);
+    env.start();
+    frames = layout.pool_base[0];
+    entries.push_back(entry_bits(3, 0, 0, 0));
+    rules.push_back("tier 3");
+    entries.push_back(entry_bits(0, 2, 0, 0));
+    rules.push_back("zero page with MIG 2");
+    entries.push_back(entry_bits(1, 3, 0, frames));
+    rules.push_back("hot page with MIG 3");
+    entries.push_back(entry_bits(2, 0, 5, layout.pool_base[5], 100, 100, 100, 100));
+    rules.push_back("cold page with class 5");
+    entries.push_back(entry_bits(1, 0, 7, frames));
+    rules.push_back("hot page with class 7");
+    entries.push_back(entry_bits(0, 0, 0, 0) | 128'(1) << 7);
+    rules.push_back("zero page with bit 7");
+    entries.push_back(entry_bits(1, 0, 0, frames) | 128'(1) << 37);
+    rules.push_back("hot page with bit 37");
+    entries.push_back(entry_bits(1, 0, 0, frames) | 128'(1) << 98);
+    rules.push_back("hot page with bit 98");
+    entries.push_back(entry_bits(0, 0, 0, 0) | 128'(1) << 127);
+    rules.push_back("zero page with bit 127");
+    entries.push_back(entry_bits(0, 0, 0, frames));
+    rules.push_back("zero page with LOC");
+    entries.push_back(entry_bits(0, 0, 2, 0));
+    rules.push_back("zero page with CLASS");
+    entries.push_back(entry_bits(0, 0, 0, 0, 0, 0, 5, 0));
+    rules.push_back("zero page with LEN2");
+    entries.push_back(entry_bits(1, 0, 0, frames - 8));
+    rules.push_back("hot page below the frame pool");
+    entries.push_back(entry_bits(1, 0, 0, frames + 4));
+    rules.push_back("hot page not on a frame boundary");
+    entries.push_back(entry_bits(1, 0, 0, frames + 8 * layout.pool_count[0]));
+    rules.push_back("hot page past the end of the frame pool");
+    entries.push_back(entry_bits(1, 0, 1, frames));
+    rules.push_back("hot page with CLASS");
+    entries.push_back(entry_bits(1, 0, 0, frames, 1));
+    rules.push_back("hot page with LEN0");
+    entries.push_back(entry_bits(2, 0, 4, layout.pool_base[5], 100, 0, 100, 100));
+    rules.push_back("cold page with a zero length");
+    entries.push_back(entry_bits(2, 0, 0, layout.pool_base[1], 200, 200, 200, 1));
+    rules.push_back("cold 512 B page with 601 bytes");
+    entries.push_back(entry_bits(2, 0, 4, layout.pool_base[5], 1025, 1, 1, 1));
+    rules.push_back("cold page with a length of 1025");
+    entries.push_back(entry_bits(2, 0, 1, layout.pool_base[2] + 2 * layout.pool_count[2], 100, 100, 100, 100));
+    rules.push_back("cold page past the end of its pool");
+    entries.push_back(entry_bits(2, 0, 1, layout.pool_base[2] - 2, 100, 100, 100, 100));
+    rules.push_back("cold page below its pool");
+    entries.push_back(entry_bits(2, 1, 1, layout.pool_base[2], 100, 100, 100, 100));
+    rules.push_back("cold page with MIG 1");
+
+    // each invalid entry opens its own metadata line, with a hot and a zero page beside it
+    foreach (entries[k]) begin
+      longint unsigned page = 40 + 4 * k;
+      env.write_entry(page, entries[k]);
+      env.planted_pages.push_back(page);
+      pages.push_back(page);
+    end
+    foreach (entries[k]) begin
+      longint unsigned page = pages[k];
+      host_txn txn;
+      string what = rules[k];
+      write_now(line_addr(page + 1, 3), 0, BURST_INCR, 3);
+
+      apb.write(REG_ERR_CLEAR, 1);
+      txn = make_read(line_addr(page, 5) | 38'h11, 1, BURST_INCR, 5);
+      txn.force_error = 1;
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, what);
+      if (txn.resp_seen.size() != 2) tb_error($sformatf("%s: read answered with %0d beats", what, txn.resp_seen.size()));
+      env.wait_cycles(4);
+      expect_error_count(2, 0, {what, ", first read"});
+      expect_record(0, CAUSE_META, 0, line_addr(page, 0), {what, ", fill"});
+      expect_record(1, CAUSE_META, 5, line_addr(page, 5), {what, ", read"});
+
+      // a later access is logged again, and the fill may be logged again when the entry was not kept
+      apb.write(REG_ERR_CLEAR, 1);
+      txn = make_write(line_addr(page, 6), 3, BURST_WRAP, 6);
+      txn.force_error = 1;
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, what);
+      env.wait_cycles(4);
+      apb.read(REG_ERR_COUNT, count);
+      if (count[15:0] == 2) expect_record(0, CAUSE_META, 0, line_addr(page, 0), {what, ", second fill"});
+      else if (count[15:0] != 1) tb_error($sformatf("%s: ERR_COUNT %h after the write", what, count));
+      expect_record(1, CAUSE_META, 6, line_addr(page, 4), {what, ", write"});
+
+      read_now(line_addr(page + 1, 0), 7, BURST_INCR, 8);
+      read_now(line_addr(page + 2, 0), 3, BURST_INCR, 9);
+      if (k % 2) write_now(line_addr(page - 1, 63), 0, BURST_INCR, 10);
+    end
+
+    // mixed traffic over the invalid pages and their neighbours
+    busy_knobs();
+    for (int i = 0; i < 400 && !stop_requested; i++) begin
+      host_txn txn = random_txn(40, 4 * entries.size(), 50, 15);
+      if (txn.size == 6 && txn.burst != BURST_FIXED && txn.addr[37:12] >= 40 && (txn.addr[37:12] - 40) % 4 == 0 &&
+          (txn.addr[37:12] - 40) / 4 < entries.size())
+        txn.force_error = 1;
+      while (host.pending >= 48 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(txn);
+    end
+    env.wait_host_idle();
+    env.flush_and_check();
+  endtask
+
+  // interrupts
+
+  task automatic irq_status_expect(bit [4:0] mask, bit [4:0] value, string what);
+    bit [31:0] status;
+    bit [31:0] enable;
+    apb.read(REG_IRQ_STATUS, status);
+    apb.read(REG_IRQ_ENABLE, enable);
+    if ((status[4:0] & mask) != (value & mask))
+      tb_error($sformatf("%s: IRQ_STATUS %h, expected %h under mask %h", what, status, value, mask));
+    if (status[31:5] != 0) tb_error($sformatf("%s: IRQ_STATUS %h has bits above 4", what, status));
+    env.wait_cycles(2);
+    if (apb.vif.irq != |(status[4:0] & enable[4:0]))
+      tb_error($sformatf("%s: IRQ %0d with status %h and enable %h", what, apb.vif.irq, status, enable));
+  endtask
+
+  // with a status bit set: every enable value, writes of 0 and of other bits, then the clear
+  task automatic irq_bit_check(int b, string what);
+    bit [31:0] status;
+    apb.write(REG_IRQ_ENABLE, 0);
+    irq_status_expect(5'(1 << b), 5'(1 << b), {what, ", raised"});
+    apb.read(REG_IRQ_STATUS, status);
+    for (int e = 0; e < 32; e++) begin
+      apb.write(REG_IRQ_ENABLE, e);
+      env.wait_cycles(2);
+      if (apb.vif.irq != |(status[4:0] & 5'(e)))
+        tb_error($sformatf("%s: IRQ %0d with status %h and enable %h", what, apb.vif.irq, status, e));
+    end
+    apb.write(REG_IRQ_ENABLE, 32'(1) << b);
+    apb.write(REG_IRQ_STATUS, 0);
+    irq_status_expect(5'(1 << b), 5'(1 << b), {what, ", after writing 0"});
+    apb.write(REG_IRQ_STATUS, 32'h1f & ~(32'(1) << b));
+    irq_status_expect(5'h1f, 5'(1 << b), {what, ", after clearing the other bits"});
+    apb.write(REG_IRQ_STATUS, 32'(1) << b);
+    irq_status_expect(5'(1 << b), 0, {what, ", after its clear"});
+    if (apb.vif.irq) tb_error($sformatf("%s: IRQ high after the clear", what));
+    apb.write(REG_IRQ_ENABLE, 0);
+  endtask
+
+  task automatic set_reserve(int unsigned reserve);
+    layout.frame_reserve = reserve;
+    apb.write(REG_FRAME_RESERVE, reserve);
+    bm_set_layout(layout.host_pages, layout.meta_base, reserve);
+  endtask
+
+  // A refused fill raises ALLOC_FAIL at a fixed delay after the write is accepted. The clear is moved one cycle at
+  // a time across that point: a clear before the event gives a low pulse on IRQ, one after it leaves IRQ low, and
+  // one in the same cycle must leave IRQ high throughout. The migration and the waiting write may each raise the
+  // bit, so only the last of them is judged: the clear position just before the first low outcome must be held.
+  task automatic irq_clear_race();
+    int outcome[$];
+    longint distance[$];
+    bit [31:0] free;
+    int first_low = -1;
+    int last_pulse = -1;
+    quiet_knobs();
+    apb.read(REG_FREE_COUNT, free);
+    set_reserve(free);
+    read_now(line_addr(300, 0));
+    apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_ALLOC_FAIL);
+    for (int delay = 0; delay < 200 && !stop_requested; delay++) begin
+      host_txn txn;
+      longint clear_cycle;
+      longint sample_cycle[$];
+      bit sample_irq[$];
+      bit fell = 0;
+      bit rose = 0;
+      if (!apb.vif.irq) write_now(line_addr(300, 1), 0, BURST_INCR, 3);
+      env.wait_cycles(10);
+      if (!apb.vif.irq) begin
+        tb_error("a refused fill did not raise IRQ with ALLOC_FAIL enabled");
+        break;
+      end
+      txn = make_write(line_addr(300, 1), 0, BURST_INCR, 3);
+      host.submit(txn);
+      fork
+        begin
+          env.wait_cycles(delay);
+          apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL);
+        end
+        for (int i = 0; i < delay + 200; i++) begin
+          @(posedge env.host_vif.clk);
+          sample_cycle.push_back(cycle);
+          sample_irq.push_back(apb.vif.irq);
+        end
+      join
+      wait_txn(txn);
+      clear_cycle = apb.last_cycle;
+      foreach (sample_cycle[i])
+        if (sample_cycle[i] > clear_cycle) begin
+          if (!sample_irq[i]) fell = 1;
+          else if (fell) rose = 1;
+        end
+      outcome.push_back(!fell ? 1 : (rose ? 2 : 0));
+      distance.push_back(clear_cycle - txn.accept_cycle);
+      if (outcome.size() >= 3 && outcome[$] == 0 && outcome[$-1] == 0 && outcome[$-2] == 0) break;
+    end
+    foreach (outcome[i]) begin
+      if (outcome[i] == 2) last_pulse = i;
+      if (outcome[i] == 0 && first_low < 0) first_low = i;
+      if (i > 0 && distance[i] != distance[i-1] + 1)
+        tb_error($sformatf("clear race: trial %0d moved the clear by %0d cycles, not 1", i, distance[i] - distance[i-1]));
+    end
+    tb_note($sformatf("clear race: outcomes %p (0 stays low, 1 held, 2 pulse)", outcome));
+    if (outcome.size() == 0 || outcome[0] != 2) tb_error("clear race: the first clear did not come before the event");
+    else if (first_low < 0) tb_error("clear race: no clear came after the event");
+    else if (last_pulse > first_low) tb_error("clear race: a clear after the event was followed by a pulse");
+    else if (outcome[first_low-1] != 1) tb_error("clear race: an ALLOC_FAIL event in the cycle of its clear was lost");
+    set_reserve(0);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    apb.write(REG_IRQ_ENABLE, 0);
+  endtask
+
+  task automatic irq_causes();
+    host_txn txn;
+    bit [31:0] free;
+    bit [31:0] status;
+    bit completed;
+    layout.place(512, 32);
+    layout.frame_reserve = 0;
+    env.start();
+    materialize(1, 4);
+    irq_status_expect(5'h17, 0, "after INIT");
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    irq_status_expect(5'h1f, 0, "all cleared");
+
+    // ALLOC_FAIL: a fill refused at the reserve
+    apb.read(REG_FREE_COUNT, free);
+    set_reserve(free);
+    txn = make_write(line_addr(40, 2), 0, BURST_INCR, 4);
+    host.submit(txn);
+    wait_txn(txn);
+    check_txn_resp(txn, RESP_SLVERR, "write refused at the reserve");
+    set_reserve(0);
+    env.wait_cycles(4);
+    irq_status_expect(5'h1d, 5'h01, "refused fill");
+    irq_bit_check(IRQ_ALLOC_FAIL, "ALLOC_FAIL");
+
+    // ERROR: a logged error, here a rejected burst
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    txn = make_read(line_addr(2, 0), 0, BURST_FIXED, 5);
+    host.submit(txn);
+    wait_txn(txn);
+    env.wait_cycles(4);
+    irq_status_expect(5'h1f, 5'h02, "rejected burst");
+    irq_bit_check(IRQ_ERROR, "ERROR");
+
+    // CMD_DONE: FLUSH, then INIT
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    env.wait_status(ST_FLUSH_BUSY, 0);
+    irq_status_expect(5'h1d, 5'h08, "FLUSH done");
+    irq_bit_check(IRQ_CMD_DONE, "CMD_DONE after FLUSH");
+    env.init_block();
+    irq_status_expect(5'h1d, 5'h08, "INIT done");
+    irq_bit_check(IRQ_CMD_DONE, "CMD_DONE after INIT");
+    env.set_enable(1);
+
+    // an event in the cycle of its clear
+    materialize(1, 4);
+    irq_clear_race();
+
+    // FATAL: a BRESP error on the write-back of a dirty entry at FLUSH
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    apb.write(REG_ERR_CLEAR, 1);
+    mem.inject_write_error(longint'(layout.meta_base) * 512, longint'(layout.host_pages) * 16);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    env.wait_status(ST_FLUSH_BUSY, 0);
+    env.wait_cycles(10);
+    irq_status_expect(5'h05, 5'h04, "write-back error");
+    irq_bit_check(IRQ_FATAL, "FATAL");
+    apb.read(REG_STATUS, status);
+    if (!status[ST_FATAL]) tb_error("STATUS.FATAL cleared with IRQ_STATUS.FATAL");
+    expect_record(0, CAUSE_FATAL_WB, 0, 0, "write-back error", 0);
+    mem.clear_errors();
+    env.init_block();
+    env.set_enable(1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    write_now(line_addr(3, 0));
+    read_now(line_addr(3, 0), 3);
+    irq_status_expect(5'h1f, 0, "traffic after INIT");
+    env.flush_and_check();
+    irq_status_expect(5'h10, 0, "DECODE never raised");
+  endtask
+
+  // statistics
+
+  task automatic expect_stat(int n, longint unsigned base, longint unsigned low, longint high, string what);
+    longint unsigned value;
+    read_stat(n, value);
+    value -= base;
+    if (value < low || (high >= 0 && value > longint'(high)))
+      tb_error($sformatf("counter %0d (%s) moved by %0d, expected %0d to %0d", n, what, value, low, high));
+  endtask
+
+  task automatic stats_basic();
+    longint unsigned base[STATS];
+    longint unsigned value;
+    bit [31:0] free;
+    host_txn txn;
+    int unsigned requests = 0;
+    int unsigned pages = 0;
+    layout.place(4096, 64);
+    layout.frame_reserve = 0;
+    env.start();
+    quiet_knobs();
+    for (int n = 0; n < STATS; n++) apb.write(REG_STAT_LO + 12'(8 * n), 0);
+    for (int n = 0; n < STATS; n++) begin
+      read_stat(n, base[n]);
+      if (base[n] != 0) tb_error($sformatf("counter %0d is %0d after its clear", n, base[n]));
+    end
+
+    // zero pages read, one entry twice; pages four apart so that no two share a metadata line
+    read_now(line_addr(8, 0));
+    read_now(line_addr(8, 5), 3);
+    read_now(line_addr(12, 2), 3, BURST_WRAP);
+    requests += 3;
+    pages += 2;
+
+    // first writes fill, later ones are hot
+    write_now(line_addr(16, 0));
+    write_now(line_addr(16, 1), 1);
+    read_now(line_addr(16, 0), 7);
+    write_now(line_addr(20, 9));
+    write_now(line_addr(20, 10));
+    read_now(line_addr(20, 9));
+    requests += 6;
+    pages += 2;
+
+    // rejected at acceptance, no lookup
+    txn = make_read(line_addr(8, 0), 0, BURST_FIXED);
+    host.submit(txn);
+    txn = make_write(line_addr(8, 0), 1);
+    txn.size = 2;
+    host.submit(txn);
+    host.submit(make_read(line_addr(layout.host_pages + 2, 0)));
+    env.wait_host_idle();
+
+    // a refused fill and a fill aborted by a memory error, each page read afterwards
+    apb.read(REG_FREE_COUNT, free);
+    set_reserve(free);
+    write_now(line_addr(24, 0));
+    set_reserve(0);
+    mem.inject_write_error(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+    txn = make_write(line_addr(28, 0));
+    txn.force_error = 1;
+    host.submit(txn);
+    wait_txn(txn);
+    mem.clear_errors();
+    read_now(line_addr(24, 0));
+    read_now(line_addr(28, 0));
+    requests += 4;
+    pages += 2;
+
+    // eight dirty entries that share a cache set when the set is the page number modulo 512
+    for (int k = 0; k < 8; k++) write_now(line_addr(100 + 512 * k, k));
+    read_now(line_addr(100, 0));
+    requests += 9;
+    pages += 8;
+
+    env.set_enable(0);
+    host.submit(make_read(line_addr(8, 0)));
+    env.wait_host_idle();
+    env.set_enable(1);
+
+    expect_stat(STAT_READ_ZERO, base[STAT_READ_ZERO], 5, 5, "reads of zero pages");
+    expect_stat(STAT_READ_HOT, base[STAT_READ_HOT], 3, 3, "reads of hot pages");
+    expect_stat(STAT_WRITE_ZERO, base[STAT_WRITE_ZERO], 12, 12, "writes to zero pages");
+    expect_stat(STAT_WRITE_HOT, base[STAT_WRITE_HOT], 2, 2 + 10, "writes to hot pages, with up to one replay a fill");
+    expect_stat(STAT_META_HIT, base[STAT_META_HIT], 3, -1, "metadata hits");
+    expect_stat(STAT_META_MISS, base[STAT_META_MISS], pages, pages + 1, "metadata misses");
+    read_stat(STAT_META_HIT, value);
+    begin
+      longint unsigned misses;
+      read_stat(STAT_META_MISS, misses);
+      if (value + misses < requests)
+        tb_error($sformatf("%0d hits and %0d misses for %0d requests", value, misses, requests));
+      expect_stat(STAT_META_WRITEBACK, base[STAT_META_WRITEBACK], 1, longint'(misses), "metadata write-backs");
+    end
+    expect_stat(STAT_ZERO_FILL, base[STAT_ZERO_FILL], 10, 10, "zero-page fills");
+    expect_stat(STAT_MIG_ERROR, base[STAT_MIG_ERROR], 1, 1, "migrations aborted by an error");
+    expect_stat(STAT_ALLOC_REFUSED, base[STAT_ALLOC_REFUSED], 1, 1, "allocation refusals");
+    expect_stat(STAT_REJECTED, base[STAT_REJECTED], 4, 4, "requests rejected at acceptance");
+
+    for (int n = 0; n < STATS; n++) begin
+      read_stat(n, value);
+      tb_note($sformatf("counter %0d: %0d", n, value - base[n]));
+    end
+
+    // STAT_HI holds the high bits latched by the last STAT_LO read
+    apb.read(REG_STAT_HI + 12'(8 * STAT_ZERO_FILL), free);
+    if (free != 0) tb_error($sformatf("STAT_HI of counter %0d is %h", STAT_ZERO_FILL, free));
     env.flush_and_check();
   endtask
 endclass
