@@ -391,8 +391,12 @@ Fatal state
 A BRESP error on a metadata write-back or a free-stack spill, or an RRESP error on a
 free-stack refill, loses state that DRAM was trusted to hold. The block then enters the
 fatal state: ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` are set, every host request,
-including requests already accepted and not yet answered, completes with SLVERR (cause
-``FATAL_STATE``), and no migration is started. Only INIT leaves the fatal state.
+including requests already accepted and not yet answered, completes with SLVERR, and no
+migration is started. Requests rejected at acceptance or answered by the pipeline are
+logged with cause ``FATAL_STATE``. Requests already past the pipeline get SLVERR on every
+response beat queued after the fatal state began, with zero read data and no record of
+their own. Beats already in the output queues (at most three R beats and one B) are sent
+as they were. Only INIT leaves the fatal state.
 
 Reset
 -----

@@ -486,6 +486,12 @@ module bic_host_axi_rd
       out_beat.data = rd_data;
       out_beat.resp = i_rd_info.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
+
+    // in the fatal state every beat queued from now on is an error
+    if (i_cfg.fatal) begin
+      out_beat.data = '0;
+      out_beat.resp = AXI_RESP_SLVERR;
+    end
   end
 
   assign out_push = land_r || issue_bypass || issue_gen;

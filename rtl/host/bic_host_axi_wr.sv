@@ -547,7 +547,9 @@ module bic_host_axi_wr
   always_ff @(posedge i_clk) begin
     if (b_load) begin
       bid_r <= info_r[b_tag].id;
-      if (b_bypass) begin
+      if (i_cfg.fatal) begin
+        bresp_r <= AXI_RESP_SLVERR;
+      end else if (b_bypass) begin
         bresp_r <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else begin
         bresp_r <= resp_r[b_tag];

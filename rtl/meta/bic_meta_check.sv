@@ -78,7 +78,8 @@ module bic_meta_check
   assign zero_bad = (i_entry.loc != '0) || (i_entry.size_class != CLASS_512) || any_len ||
       (i_entry.mig != MIG_NONE);
   assign hot_bad = !frame_ok || any_len || (i_entry.size_class != CLASS_512);
-  assign cold_bad = !extent_ok || len_bad || (len_sum > class_bytes(i_entry.size_class));
+  assign cold_bad = !extent_ok || len_bad || (len_sum > class_bytes(i_entry.size_class)) ||
+      (i_entry.mig != MIG_NONE);
 
   always_comb begin
     o_bad = reserved_set || class_over || mig_bad;

@@ -132,7 +132,9 @@ bytes per cycle in steady state.
   and misses to that set keep evicting fresh fills. The random tests always progressed.
 - A request that parks in stage 2 and later replays updates its page's hotness twice, and
   the 8-bit epoch stamp wraps after 256 epochs.
-- The spill and refill causes of the fatal state have no top-level test.
+- In the fatal state, up to three R beats and one B already queued at the host port are
+  sent as they were, and requests already past the pipeline get SLVERR without an error
+  record of their own.
 - The gate-level check of the synthesized netlist and the layout (`make pnr`) have not
   been run.
 - Line coverage is not collected yet.
