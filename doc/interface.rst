@@ -330,7 +330,11 @@ the following holds:
   above the class size.
 
 The hotness fields are statistics. Their value in DRAM is not part of the ordering
-contract, and the testbench compares only the other fields.
+contract, and the testbench compares only the other fields, with one exception. The epoch
+counter is cleared when INIT is accepted and advances by one every ``EPOCH_LEN`` cycles, and
+every access that finds the entry in the metadata cache sets ``EPOCH`` to the counter's
+value modulo 256, so two accesses ``D`` cycles apart leave stamps that differ by
+``D / EPOCH_LEN`` epochs, give or take one.
 
 Tiers
 -----

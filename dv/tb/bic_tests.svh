@@ -269,6 +269,8 @@ class bic_test;
       "meta_invalid": meta_invalid();
       "irq_causes": irq_causes();
       "stats_basic": stats_basic();
+      "epoch_stamp": epoch_stamp();
+      "fill_burst": fill_burst();
       "perf_latency": perf_latency();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
@@ -1520,12 +1522,69 @@ class bic_test;
     env.flush_and_check();
   endtask
 
+  // eight zero-page fills at once, each with reads parked behind its write, so that the
+  // fills' metadata operations meet replays in the pipeline
+  task automatic fill_burst();
+    host_txn txns[$];
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < 8; p++) begin
+        longint unsigned page = 16 + round * 8 + p;
+        txns.push_back(make_write(line_addr(page, 0), 1, BURST_INCR, p));
+        for (int r = 0; r < 6; r++) txns.push_back(make_read(line_addr(page, r % 2), 0, BURST_INCR, 8 + r));
+      end
+      foreach (txns[i]) host.submit(txns[i]);
+      foreach (txns[i]) wait_txn(txns[i]);
+      txns.delete();
+    end
+    for (int p = 16; p < 48; p++) read_now(line_addr(p, 0), 1);
+    env.flush_and_check();
+  endtask
+
+  // the epoch counter advances every EPOCH_LEN cycles, and a hit stamps the entry with it
+  task automatic epoch_stamp();
+    host_txn first;
+    host_txn second;
+    bit [511:0] line;
+    int unsigned stamp[2];
+    int unsigned expected;
+    int unsigned seen;
+    layout.place(1024, 64);
+    layout.epoch_len = 16;
+    env.start();
+    quiet_knobs();
+    write_now(line_addr(3, 0));
+    write_now(line_addr(5, 0));
+    first = make_read(line_addr(3, 1), 0, BURST_INCR, 1);
+    host.submit(first);
+    wait_txn(first);
+    env.wait_cycles(3000);
+    second = make_read(line_addr(5, 1), 0, BURST_INCR, 1);
+    host.submit(second);
+    wait_txn(second);
+    env.flush_and_check();
+    foreach (stamp[i]) begin
+      longint unsigned addr = longint'(layout.meta_base) * 512 + 16 * (i == 0 ? 3 : 5);
+      dram_read_line(addr & ~64'h3f, line);
+      stamp[i] = int'(line[8*int'(addr&63)+90+:8]);
+    end
+    expected = int'((second.accept_cycle - first.accept_cycle) / 16) % 256;
+    seen = (stamp[1] - stamp[0]) % 256;
+    if (seen + 1 < expected || seen > expected + 1)
+      tb_error($sformatf("epoch stamps %0d and %0d are %0d epochs apart, expected %0d", stamp[0], stamp[1], seen,
+                         expected));
+  endtask
+
   // measurements
 
   function automatic void print_figure(string what, real value, real target, bit at_most, string unit);
     bit pass = at_most ? value <= target : value >= target;
     $display("MEASURE %-44s %8.2f %s (target %s %0.2f) %s", what, value, unit, at_most ? "<=" : ">=", target,
              pass ? "PASS" : "MISS");
+    // every target is met, so a miss is a regression
+    if (!pass) tb_error($sformatf("%s missed its target", what));
   endfunction
 
   task automatic perf_latency();
