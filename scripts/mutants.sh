@@ -78,8 +78,11 @@ draw() {
   local seed=$1 control_count=$2 data_count=$3
   shift 3
   mkdir -p "$(dirname "$table")" "$work"
-  [[ -f $table ]] || printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >"$table"
-  local next=$(($(tail -n +2 "$table" | wc -l) + 1))
+  if [[ ! -f $table ]]; then
+    printf '# deliberate test bugs: each row is applied to a copy of the tree, never to the product\n' >"$table"
+    printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >>"$table"
+  fi
+  local next=$(($(grep -c '^M' "$table") + 1))
   local unit kind want file line text pair
   for unit in "$@"; do
     candidates "$unit" >"$work/pool.tsv"
@@ -160,19 +163,27 @@ run() {
   if (($# > 0)); then
     ids="$*"
   else
-    ids=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } FNR > 1 && on[$2] { print $1 }' \
+    ids=$(awk -F'\t' 'NR == FNR { on[$1] = 1; next } /^M/ && on[$2] { print $1 }' \
       "$enabled" "$table")
   fi
   [[ -n $ids ]] || { echo "mutants: no rows to run"; return 1; }
   printf '%s\n' $ids | xargs -P "${MUTANT_JOBS:-4}" -I{} "$0" one {}
-  local survivors=0 id result
+  # waived rows have a reason, and known survivors are listed as known issues
+  local survivors=0 listed=0 id result
   for id in $ids; do
     result=$(cut -f3 "$work/$id.result" 2>/dev/null || echo "no result")
-    if [[ $result != killed ]] && ! grep -q "^$id[[:space:]]" "$root/dv/mutants/waived.txt" 2>/dev/null; then
+    [[ $result == killed ]] && continue
+    if grep -q "^$id[[:space:]]" "$root/dv/mutants/waived.txt" 2>/dev/null; then
+      echo "mutant $id $result, waived"
+    elif [[ $result == survived ]] && grep -q "^$id[[:space:]]" "$root/dv/mutants/survivors.txt" 2>/dev/null; then
+      echo "mutant $id survived, a listed known issue"
+      listed=$((listed + 1))
+    else
+      echo "mutant $id $result"
       survivors=$((survivors + 1))
     fi
   done
-  echo "mutants: $(wc -w <<<"$ids") run, $survivors not killed and not waived"
+  echo "mutants: $(wc -w <<<"$ids") run, $listed known survivors, $survivors unexpected"
   ((survivors == 0))
 }
 

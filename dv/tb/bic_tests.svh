@@ -1522,8 +1522,9 @@ class bic_test;
     env.flush_and_check();
   endtask
 
-  // eight zero-page fills at once, each with reads parked behind its write, so that the
-  // fills' metadata operations meet replays in the pipeline
+  // eight zero-page fills at once, each with reads parked behind its write, while reads of
+  // pages never touched keep the metadata cache filling, so that the fills' metadata
+  // operations meet replays and fill bubbles in the pipeline
   task automatic fill_burst();
     host_txn txns[$];
     layout.place(1024, 64);
@@ -1535,6 +1536,8 @@ class bic_test;
         txns.push_back(make_write(line_addr(page, 0), 1, BURST_INCR, p));
         for (int r = 0; r < 6; r++) txns.push_back(make_read(line_addr(page, r % 2), 0, BURST_INCR, 8 + r));
       end
+      for (int q = 0; q < 160; q++)
+        txns.push_back(make_read(line_addr(64 + round * 160 + q, q % 64), 0, BURST_INCR, 16 + q % 8));
       foreach (txns[i]) host.submit(txns[i]);
       foreach (txns[i]) wait_txn(txns[i]);
       txns.delete();

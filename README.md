@@ -105,6 +105,14 @@ from Debian's `rumur`.
 | compressed size against liblz4 default, per corpus | at most 1.15 | 1.000 to 1.062 | `make test` (unit lz4_enc) |
 | decompressor output rate, corpus blocks | 16 B per cycle | 12.2 to 14.2 | `make test` (unit lz4_dec) |
 | cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
+| cells, flops, area of `bic_top` | reported | 385,383 cells, 56,474 flops, 69,737 um2 | `make synth` |
+| planted faults killed | 30, at most two waived | 25 killed, 2 waived, 3 survive | `make mutants` |
+
+The synthesis figures come from `bic_top` as integrated before the last host port changes
+(the first-beat write prefetch and the fatal-state responses) and without the LZ4 and
+policy units, with every RAM over 4,096 bits on ASAP7 macros (8 fakeram_256x128, 12
+fakeram_512x8, 21 fakeregfile_128x64). They were taken before placement on data pins only.
 
 The decompressor rate counts every cycle from the last input beat to the last output
 line, including about 8 cycles of pipeline start-up per block. Its window produces 16
@@ -123,7 +131,19 @@ bytes per cycle in steady state.
 - The compressor runs below 8 input bytes per cycle (7.3 to 7.6) on data with more than
   one sequence per 8 input bytes, because its output stage takes one sequence per cycle.
   The corpora run at 8.0.
-- Timing at 320 MHz has not been closed: see the synthesis figures above when present.
+- Timing has been checked only before placement, on a tree older than the last host port
+  changes, and without the LZ4 and policy units. The narrowest margins are the
+  combinational path from the AR inputs to `o_host_arready` and into the hazard table, and
+  the tag compare and victim choice in stage 2 of the metadata cache.
+- After reset from unknown state, the synthesized netlist drives every VALID, READY and
+  `o_irq` known, but `o_host_rlast` and `o_mem_wlast` stay unknown while their VALID is low,
+  because they come from payload flops without reset.
+- Three planted faults survive their tests (M08 in the allocator's refill selection, M12 in
+  the migration engine's operation arbitration, M23 in the write prefetch hint), each
+  listed with its reason in `dv/mutants/survivors.txt`. M27 and M28 act only on the
+  migration traffic class, which has no source in this build, and are waived.
+- The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
+  unbounded allocator proof did not close in 23 minutes.
 - A pipeline error record that waits in the record backlog during a sustained error storm
   can carry the AXI ID of the tag's next owner.
 - The request pipeline stops intake while a live request is 126 loads old, so a request
