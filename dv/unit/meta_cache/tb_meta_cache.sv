@@ -221,6 +221,8 @@ module tb_meta_cache;
       for (int b = 0; b < 4; b++) if (e.len[b] != 0) return 1;
       return 0;
     end
+    // a cold page has no migration state of its own
+    if (e.mig != MIG_NONE) return 1;
     pool  = int'(e.size_class) + 1;
     base  = longint'(cfg.pool[pool].base);
     limit = longint'(cfg.pool[pool].limit);
@@ -263,7 +265,6 @@ module tb_meta_cache;
         e.len[b] = BLOCK_LEN_W'($urandom_range(1, (b == 3) ? most : most / 2 + 1));
         room -= int'(e.len[b]);
       end
-      e.mig = ($urandom_range(0, 3) == 0) ? MIG_INCOMPRESSIBLE : MIG_NONE;
     end
     return e;
   endfunction
