@@ -73,6 +73,26 @@ of the page join the set as they leave stage 1. The migration engine sees the se
 ``quiet``. While the engine raises ``drain`` for the slot, new requests to the page park on
 the slot. A release wakes them, either to replay or to complete with SLVERR.
 
+The page protocol models settled the following rules, which the design follows.
+
+* A request that conflicts with several older requests may park on any one of them,
+  because its replay repeats the compare.
+* A parked request is ready to replay in any cycle in which its target is access done or
+  its slot has been released, checked against the target's state, so a park and a
+  completion in one cycle cannot miss each other.
+* Stage 3 decides from its own slot compare. A write to a page under a zero-page fill or a
+  promotion parks on it, a write to a page under demotion goes to the frame and abandons
+  the demotion, a read uses the old location, and a policy admission that finds a slot for
+  its page is dropped.
+* A demotion reads its frame only when the slot's member set is empty, so every write to
+  the page issued before the slot became visible reaches memory first.
+* The commit drain is complete when no request of the page is in stage 2 or 3 or has a
+  memory access outstanding. Queued, parked and ready requests do not count.
+* The old location of a migration is freed at commit, or at the B of its last write if a
+  copy write is still outstanding. An abandoned demotion issues no further copy operations
+  and frees its extent after the B of its last extent write.
+* A demotion that finds an all-zero frame writes no extent and commits a zero page.
+
 Host AXI front end
 ------------------
 
