@@ -177,6 +177,103 @@ Register block
 engine writes the metadata region in bursts of up to 64 beats that never cross 4 KB. The
 error log and the 48-bit statistics counters are in ``bic_csr_log``.
 
+Cold tier connections
+---------------------
+
+The decompressor, the compressor and the policy unit connect to the other units as
+follows. Every group is a valid/ready handshake unless the table says otherwise, and the
+names are those of the ports on the unit that drives them.
+
+Decompressor tags
+~~~~~~~~~~~~~~~~~
+
+A decoder job carries an 8-bit tag that comes back with every line and with the job's
+completion. Host jobs use ``{block[1:0], rtag[5:0]}``, where ``rtag`` is the read tag of the
+request. Promotion jobs use ``{block[1:0], 3'b000, slot[2:0]}``. The block is the 1 KB block of
+the page, so the page line of a decoded line is ``{block, line}``. The job address is the
+byte address of the block's first stored byte, ``LOC x 512`` plus the lengths of the blocks
+before it, and the raw flag is set exactly when the stored length is 1,024.
+
+Host class
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - From, to
+     - Contents
+   * - ``o_dec_job_*``
+     - host port, decoder host job port
+     - ``dec_job_t`` with ``urgent`` clear
+   * - ``i_dec_line_*``, ``i_dec_done_*``
+     - decoder, host port and copy unit
+     - one line or completion per cycle, no ready; each unit takes its own class
+   * - ``o_dec_credit``
+     - host port, decoder ``i_credit[DEC_HOST]``
+     - one pulse per line slot freed in the host port's cold line queue, whose depth is
+       the decoder's ``HOST_CREDITS``
+   * - ``o_hot_*``
+     - host port, policy ``i_hot_*``
+     - page, tier and updated hotness count of every host request that hits in stage 3,
+       once per accepted request, no ready
+
+A cold read covers blocks ``line_lo / 16`` to ``line_hi / 16`` and issues one job per block in
+ascending order, which is critical block first because every burst starts at ``line_lo``
+(a WRAP window lies inside one block). Lines outside the request's line range are
+dropped. The request is access done, and may start on R, once the completion of its last
+job has been taken after all of its lines. A failed job makes the whole request SLVERR
+with zero data, and the request is logged once with cause ``STREAM``.
+
+Migration engine
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - From, to
+     - Contents
+   * - ``o_mg_claim_block``
+     - host port, migration engine ``i_claim_block``
+     - block of ``line_lo`` of the write that claims a promotion
+   * - ``o_promo_*``, ``i_promo_done_*``
+     - policy, migration engine
+     - page offered for promotion; the engine answers every offer it takes with a done
+       (page, ok)
+   * - ``o_demote_*``
+     - policy, migration engine
+     - page offered for demotion
+   * - ``o_dec_job_*``, ``o_dec_urgent``
+     - migration engine, decoder promotion job port and ``i_promo_urgent``
+     - four jobs per promotion, critical block first and then in ascending order modulo
+       four; ``urgent`` set for a promotion that a host write waits on
+   * - ``o_copy_start_*``
+     - migration engine, copy unit
+     - slot, frame pointer and traffic class of a promotion, sent before its first job
+   * - ``o_copy_done_*``
+     - copy unit, migration engine
+     - slot, ok and cause, once per promotion after its four completions and the memory B
+       of every frame write it issued
+   * - ``o_enc_job_*``, ``i_enc_done_*``
+     - migration engine, compressor
+     - ``enc_job_t`` with the frame address and ``tag = slot``; the page result
+   * - ``o_stage_cmd_*``
+     - migration engine, copy unit
+     - slot, staging slot, extent pointer, line count (zero releases the staging slot
+       without a write) and traffic class of a demotion
+   * - ``o_stage_done_*``
+     - copy unit, migration engine
+     - slot and ok, after the staging slot is released and every extent write has its B
+
+The copy unit (``bic_mig_copy``) owns the write sources ``WR_SRC_DEC`` (promotion frame
+writes) and ``WR_SRC_ENC`` (demotion extent writes), the decoder's promotion credits and the
+compressor's staging read and release ports. It buffers two blocks of promotion lines and
+writes each good block as one 16-beat burst to ``frame x 512 + block x 1024``. A block whose
+job fails is dropped. The promotion fetch uses read source ``RD_SRC_DECP`` and the frame
+read of a demotion ``RD_SRC_ENC``. A migration's traffic is host class when a host write
+waits on it or the cap is zero, and migration class otherwise.
+
 Units built alone
 -----------------
 

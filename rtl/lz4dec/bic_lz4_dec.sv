@@ -9,7 +9,7 @@ module bic_lz4_dec
     parameter int HOST_CREDITS = 32,
     parameter int PROMO_CREDITS = 16,
     parameter logic [SRC_W-1:0] HOST_SRC = RD_SRC_DEC,
-    parameter logic [SRC_W-1:0] PROMO_SRC = RD_SRC_DEC_PROMO
+    parameter logic [SRC_W-1:0] PROMO_SRC = RD_SRC_DECP
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,

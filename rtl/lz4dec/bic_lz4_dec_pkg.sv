@@ -25,9 +25,6 @@ package bic_lz4_dec_pkg;
   localparam int MATCH_START_MAX = BLOCK_BYTES - 12;
   localparam int MATCH_END_MAX = BLOCK_BYTES - 5;
 
-  // the promotion fetch needs a read source of its own
-  localparam logic [SRC_W-1:0] RD_SRC_DEC_PROMO = 3'd6;
-
   typedef enum logic {
     DEC_HOST  = 1'b0,
     DEC_PROMO = 1'b1

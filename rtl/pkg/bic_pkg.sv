@@ -182,10 +182,11 @@ package bic_pkg;
     RD_SRC_ALLOC = 3'd2,
     RD_SRC_DEC   = 3'd3,
     RD_SRC_ENC   = 3'd4,
-    RD_SRC_SCAN  = 3'd5
+    RD_SRC_SCAN  = 3'd5,
+    RD_SRC_DECP  = 3'd6
   } rd_src_e;
 
-  localparam int RD_SRCS = 6;
+  localparam int RD_SRCS = 7;
 
   typedef enum logic [2:0] {
     WR_SRC_HOST  = 3'd0,

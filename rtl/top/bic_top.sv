@@ -426,6 +426,8 @@ module bic_top
   assign rd_req[RD_SRC_ENC]        = '0;
   assign rd_req_valid[RD_SRC_SCAN] = 1'b0;
   assign rd_req[RD_SRC_SCAN]       = '0;
+  assign rd_req_valid[RD_SRC_DECP] = 1'b0;
+  assign rd_req[RD_SRC_DECP]       = '0;
   assign wr_req_valid[WR_SRC_DEC]  = 1'b0;
   assign wr_req[WR_SRC_DEC]        = '0;
   assign wd_valid[WR_SRC_DEC]      = 1'b0;
