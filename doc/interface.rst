@@ -309,10 +309,10 @@ A metadata entry is 16 bytes, stored little-endian: bit ``n`` of the entry is bi
    * - 89:84
      - ``HOT``
      - hotness count, 0 to 63
-   * - 97:90
+   * - 105:90
      - ``EPOCH``
-     - epoch in which ``HOT`` was last updated
-   * - 127:98
+     - epoch in which ``HOT`` was last updated, modulo 65,536
+   * - 127:106
      - reserved
      - zero
 
@@ -333,8 +333,12 @@ The hotness fields are statistics. Their value in DRAM is not part of the orderi
 contract, and the testbench compares only the other fields, with one exception. The epoch
 counter is cleared when INIT is accepted and advances by one every ``EPOCH_LEN`` cycles, and
 every access that finds the entry in the metadata cache sets ``EPOCH`` to the counter's
-value modulo 256, so two accesses ``D`` cycles apart leave stamps that differ by
-``D / EPOCH_LEN`` epochs, give or take one.
+value modulo 65,536, so two accesses ``D`` cycles apart leave stamps that differ by
+``D / EPOCH_LEN`` epochs, give or take one. An access first halves ``HOT`` once for every
+epoch that has passed since the stamp and then adds one, saturating at 63. The epochs passed
+are the counter minus the stamp modulo 65,536, so the count is exact for idle times below
+65,536 epochs, reaches zero after six, and an idle time of exactly ``k x 65,536`` epochs is
+seen as none. Every accepted request updates the count exactly once.
 
 Tiers
 -----

@@ -1571,10 +1571,10 @@ class bic_test;
     foreach (stamp[i]) begin
       longint unsigned addr = longint'(layout.meta_base) * 512 + 16 * (i == 0 ? 3 : 5);
       dram_read_line(addr & ~64'h3f, line);
-      stamp[i] = int'(line[8*int'(addr&63)+90+:8]);
+      stamp[i] = int'(line[8*int'(addr&63)+90+:16]);
     end
-    expected = int'((second.accept_cycle - first.accept_cycle) / 16) % 256;
-    seen = (stamp[1] - stamp[0]) % 256;
+    expected = int'((second.accept_cycle - first.accept_cycle) / 16) % 65536;
+    seen = (stamp[1] - stamp[0]) % 65536;
     if (seen + 1 < expected || seen > expected + 1)
       tb_error($sformatf("epoch stamps %0d and %0d are %0d epochs apart, expected %0d", stamp[0], stamp[1], seen,
                          expected));
@@ -1884,8 +1884,8 @@ class bic_test;
     rules.push_back("zero page with bit 7");
     entries.push_back(entry_bits(1, 0, 0, frames) | 128'(1) << 37);
     rules.push_back("hot page with bit 37");
-    entries.push_back(entry_bits(1, 0, 0, frames) | 128'(1) << 98);
-    rules.push_back("hot page with bit 98");
+    entries.push_back(entry_bits(1, 0, 0, frames) | 128'(1) << 106);
+    rules.push_back("hot page with bit 106");
     entries.push_back(entry_bits(0, 0, 0, 0) | 128'(1) << 127);
     rules.push_back("zero page with bit 127");
     entries.push_back(entry_bits(0, 0, 0, frames));

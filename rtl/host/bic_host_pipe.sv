@@ -313,6 +313,7 @@ module bic_host_pipe
   assign o_mc_req.op = s1_r.op;
   assign o_mc_req.page = s1_r.page;
   assign o_mc_req.host_class = s1_r.host;
+  assign o_mc_req.count = s1_r.host;
   assign o_mc_req_entry = s1_r.entry;
 
   bic_hazard_table #(

@@ -90,10 +90,8 @@ module bic_meta_cache
   function automatic logic [HOT_W-1:0] hot_next(input logic [HOT_W-1:0] hot,
                                                 input logic [EPOCH_W-1:0] stamp,
                                                 input logic [EPOCH_W-1:0] epoch);
-    logic [EPOCH_W-1:0] passed;
-    logic [  HOT_W-1:0] decayed;
-    passed  = epoch - stamp;
-    decayed = (passed >= EPOCH_W'(HOT_W)) ? '0 : hot >> passed;
+    logic [HOT_W-1:0] decayed;
+    decayed = hot_decay(hot, stamp, epoch);
     return (decayed == HOT_MAX) ? HOT_MAX : decayed + HOT_W'(1);
   endfunction
 
@@ -142,6 +140,7 @@ module bic_meta_cache
   pipe_op_e                                   s2_op_r;
   logic        [     PAGE_W-1:0]              s2_page_r;
   logic                                       s2_host_class_r;
+  logic                                       s2_count_r;
   meta_entry_t                                s2_entry_r;
   logic        [      WAY_W-1:0]              s2_way_r;
   logic        [     MSHR_W-1:0]              s2_mshr_r;
@@ -408,6 +407,7 @@ module bic_meta_cache
     endcase
     s2_op_r <= i_req.op;
     s2_host_class_r <= i_req.host_class;
+    s2_count_r <= i_req.count;
     s2_mshr_r <= fill_head_mshr;
     s2_live_r <= s1_fill_live;
     s2_bad_r <= fill_head_bad;
@@ -508,7 +508,7 @@ module bic_meta_cache
       end else if (hit) begin
         status = MC_HIT;
         if (is_host_op) begin
-          host_update = 1'b1;
+          host_update = s2_count_r;
           pin_ok = !pin_eff[hit_way] && (pins_total < PIN_COUNT_W'(HOST_PIN_MAX));
         end else if (s2_op_r == OP_MIG_PIN) begin
           if (pin_eff[hit_way] || (pins_total >= PIN_COUNT_W'(HOST_PIN_MAX)) ||

@@ -77,7 +77,7 @@ package bic_pkg;
 
   // hotness
   localparam int HOT_W = 6;
-  localparam int EPOCH_W = 8;
+  localparam int EPOCH_W = 16;
 
   // memory port
   localparam int MEM_READS = 64;
@@ -110,7 +110,7 @@ package bic_pkg;
 
   // byte 0 of the entry in DRAM holds bits 7:0
   typedef struct packed {
-    logic [29:0]                           rsvd_hi;
+    logic [21:0]                           rsvd_hi;
     logic [EPOCH_W-1:0]                    epoch;
     logic [HOT_W-1:0]                      hot;
     logic [BLOCKS_PER_PAGE-1:0][BLOCK_LEN_W-1:0] len;
@@ -247,10 +247,12 @@ package bic_pkg;
     OP_MIG_LOOKUP = 3'd5
   } pipe_op_e;
 
+  // count: a hit of this lookup updates the hotness count
   typedef struct packed {
     pipe_op_e          op;
     logic [PAGE_W-1:0] page;
     logic              host_class;
+    logic              count;
   } mc_req_t;
 
   typedef enum logic [2:0] {
@@ -405,6 +407,15 @@ package bic_pkg;
     return {line, {LINE_OFS_W{1'b0}}};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // halve once per epoch passed since the stamp, modulo the stamp width
+  function automatic logic [HOT_W-1:0] hot_decay(input logic [HOT_W-1:0] hot,
+                                                 input logic [EPOCH_W-1:0] stamp,
+                                                 input logic [EPOCH_W-1:0] epoch);
+    logic [EPOCH_W-1:0] passed;
+    passed = epoch - stamp;
+    return (passed >= EPOCH_W'(HOT_W)) ? '0 : hot >> passed;
+  endfunction
 
   function automatic logic [MEM_ADDR_W-1:0] ptr_addr(input logic [PTR_W-1:0] ptr);
     return {ptr, {UNIT_OFS_W{1'b0}}};

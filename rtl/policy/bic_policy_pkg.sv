@@ -43,13 +43,4 @@ package bic_policy_pkg;
     return (right.key < left.key) ? right : left;
   endfunction
 
-  // halve once per epoch passed, as the metadata cache does
-  function automatic logic [HOT_W-1:0] hot_decay(input logic [HOT_W-1:0] hot,
-                                                 input logic [EPOCH_W-1:0] stamp,
-                                                 input logic [EPOCH_W-1:0] epoch);
-    logic [EPOCH_W-1:0] passed;
-    passed = epoch - stamp;
-    return (passed >= EPOCH_W'(HOT_W)) ? '0 : hot >> passed;
-  endfunction
-
 endpackage

@@ -662,6 +662,7 @@ module tb_meta_cache;
       req.op = o.op;
       req.page = PAGE_W'(o.page);
       req.host_class = o.host_class;
+      req.count = (o.op == OP_HOST_READ) || (o.op == OP_HOST_WRITE);
       req_entry = o.entry;
       inflight_q.push_back(o);
     end
@@ -1032,7 +1033,7 @@ module tb_meta_cache;
     e = '0; e.tier = TIER_BAD; cases.push_back(e); expect_bad.push_back(1);
     e = '0; e.mig = MIG_BAD2; cases.push_back(e); expect_bad.push_back(1);
     e = '0; e.mig = MIG_INCOMPRESSIBLE; cases.push_back(e); expect_bad.push_back(1);
-    e = '0; e.rsvd_hi = 30'h1; cases.push_back(e); expect_bad.push_back(1);
+    e = '0; e.rsvd_hi = 22'h1; cases.push_back(e); expect_bad.push_back(1);
     e = '0; e.rsvd_lo = 1'b1; cases.push_back(e); expect_bad.push_back(1);
     e = '0; e.loc = 27'h1; cases.push_back(e); expect_bad.push_back(1);
     e = '0; e.len[2] = 11'd1; cases.push_back(e); expect_bad.push_back(1);

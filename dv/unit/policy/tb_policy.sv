@@ -250,7 +250,7 @@ module tb_policy;
 
   function automatic int tb_decay(int hot, int stamp, int now);
     int passed_epochs;
-    passed_epochs = (now - stamp) & 8'hff;
+    passed_epochs = (now - stamp) & 16'hffff;
     for (int i = 0; i < passed_epochs && i < 8; i++) hot = hot / 2;
     return hot;
   endfunction
@@ -263,7 +263,7 @@ module tb_policy;
       page  = line * 4 + k;
       entry = meta_mem.exists(page) ? meta_mem[page] : '0;
       if (page < int'(cfg.host_pages) && entry[1:0] == 2'd1 && entry[3:2] != 2'd1 && tb_decay(
-              int'(entry[89:84]), int'(entry[97:90]), int'(epoch)
+              int'(entry[89:84]), int'(entry[105:90]), int'(epoch)
           ) <= int'(cfg.demote_thresh)) begin
         scan_expected.push_back(page);
       end
@@ -451,7 +451,7 @@ module tb_policy;
     m_thresh = 63;
     frame_free = 150;
     ext_free = 0;
-    epoch = 8'd20;
+    epoch = 16'd20;
   endtask
 
   task automatic do_reset(input int cycles);
@@ -724,7 +724,7 @@ module tb_policy;
       entry[1:0] = (pick < 6) ? 2'd1 : (pick < 8) ? 2'd2 : (pick < 9) ? 2'd0 : 2'd3;
       entry[3:2] = ($urandom_range(5) == 0) ? 2'd1 : 2'($urandom_range(1) * 2);
       entry[89:84] = 6'($urandom_range(63));
-      entry[97:90] = 8'(int'(epoch) - $urandom_range(9));
+      entry[105:90] = 16'(int'(epoch) - $urandom_range(9));
       meta_mem[page] = entry;
     end
   endtask
