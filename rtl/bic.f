@@ -1,4 +1,6 @@
 rtl/pkg/bic_pkg.sv
+rtl/lz4dec/bic_lz4_dec_pkg.sv
+rtl/host/bic_host_pkg.sv
 rtl/common/bic_fifo.sv
 rtl/common/bic_skid.sv
 rtl/common/bic_rr_arb.sv
@@ -13,7 +15,10 @@ rtl/host/bic_host_axi_wr.sv
 rtl/host/bic_host_axi.sv
 rtl/host/bic_hazard_slots.sv
 rtl/host/bic_hazard_table.sv
+rtl/host/bic_host_pipe_decide.sv
+rtl/host/bic_host_pipe_log.sv
 rtl/host/bic_host_pipe.sv
+rtl/host/bic_host_cold.sv
 rtl/host/bic_host_port.sv
 rtl/meta/bic_meta_check.sv
 rtl/meta/bic_meta_hot.sv
@@ -30,6 +35,13 @@ rtl/mem/bic_mem_port.sv
 rtl/alloc/bic_alloc_pool.sv
 rtl/alloc/bic_alloc.sv
 rtl/migrate/bic_migrate.sv
+rtl/lz4dec/bic_lz4_dec_fetch.sv
+rtl/lz4dec/bic_lz4_dec_parse.sv
+rtl/lz4dec/bic_lz4_dec_runq.sv
+rtl/lz4dec/bic_lz4_dec_plan.sv
+rtl/lz4dec/bic_lz4_dec_exec.sv
+rtl/lz4dec/bic_lz4_dec_out.sv
+rtl/lz4dec/bic_lz4_dec.sv
 rtl/csr/bic_csr_init.sv
 rtl/csr/bic_csr_log.sv
 rtl/csr/bic_csr.sv

@@ -41,6 +41,8 @@ module bic_host_axi_rd
 );
 
   localparam int CLASSES = LINE_W + 1;
+  // marks a decoded line of a cold read, as set by the cold line intake
+  localparam int COLD_CTX_BIT = CTX_W - 1;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -117,6 +119,9 @@ module bic_host_axi_rd
   logic                         held_in_ram;
   logic                         held_hit;
   logic       [     RTAG_W-1:0] rd_tag;
+  logic                         rd_cold;
+  logic                         rd_write;
+  logic                         cold_end;
   burst_t                       arrival;
   logic                         arrival_first;
   logic                         take_sel;
@@ -258,7 +263,13 @@ module bic_host_axi_rd
   // broadcast beat from memory
   assign rd_tag = i_rd_info.ctx[RTAG_W-1:0];
   assign arrival = tag_burst(rd_tag);
-  assign arrival_first = i_rd_valid && (i_rd_info.beat == AXI_LEN_W'(arrival.info.start));
+  assign arrival_first = i_rd_valid && !rd_cold &&
+      (i_rd_info.beat == AXI_LEN_W'(arrival.info.start));
+
+  // a cold read starts only once its end marker has passed every line into the buffer
+  assign rd_cold = i_rd_info.ctx[COLD_CTX_BIT];
+  assign cold_end = i_rd_valid && rd_cold && i_rd_info.last;
+  assign rd_write = i_rd_valid && !cold_end;
   assign write_slot = arrival.info.base | BUF_IDX_W'(i_rd_info.beat[LINE_W-1:0]);
 
   // burst in progress, else the selected one
@@ -268,7 +279,8 @@ module bic_host_axi_rd
   assign held_beat = (held.info.start + held_pos[LINE_W-1:0]) & class_mask(held.info.size_class);
   assign held_slot = held.info.base | BUF_IDX_W'(held_beat);
   assign held_in_ram = slot_valid_r[held_slot];
-  assign held_hit = i_rd_valid && (rd_tag == held.tag) && (i_rd_info.beat == AXI_LEN_W'(held_beat));
+  assign held_hit = i_rd_valid && !rd_cold && (rd_tag == held.tag) &&
+      (i_rd_info.beat == AXI_LEN_W'(held_beat));
 
   assign can_push = !land_r && out_ready;
   assign can_read = (32'(out_count) + 32'(land_r)) < OUT_DEPTH;
@@ -370,8 +382,11 @@ module bic_host_axi_rd
       if (i_cpl_valid) begin
         nodata_r[i_cpl_tag] <= 1'b1;
       end
-      if (arrival_first) begin
+      if (arrival_first || (cold_end && !i_rd_info.err)) begin
         arrived_r[rd_tag] <= 1'b1;
+      end
+      if (cold_end && i_rd_info.err) begin
+        nodata_r[rd_tag] <= 1'b1;
       end
       if (take_sel || start_bypass) begin
         started_r[cur.tag] <= 1'b1;
@@ -399,6 +414,9 @@ module bic_host_axi_rd
     if (i_cpl_valid) begin
       resp_r[i_cpl_tag] <= i_cpl_resp;
     end
+    if (cold_end && i_rd_info.err) begin
+      resp_r[rd_tag] <= AXI_RESP_SLVERR;
+    end
     if (accept) begin
       for (int tag = 0; tag < READ_TAGS; tag++) begin
         if (leader[tag]) begin
@@ -421,7 +439,7 @@ module bic_host_axi_rd
 
   always_comb begin
     set_mask = '0;
-    set_mask[write_slot] = i_rd_valid;
+    set_mask[write_slot] = rd_write;
   end
 
   always_ff @(posedge i_clk) begin
@@ -433,7 +451,7 @@ module bic_host_axi_rd
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rd_valid) begin
+    if (rd_write) begin
       slot_err_r[write_slot] <= i_rd_info.err;
     end
   end
@@ -449,7 +467,7 @@ module bic_host_axi_rd
       .i_re   (issue_ram),
       .i_raddr(held_slot),
       .o_rdata(ram_rdata),
-      .i_we   (i_rd_valid),
+      .i_we   (rd_write),
       .i_waddr(write_slot),
       .i_wdata(rd_data)
   );
@@ -516,7 +534,8 @@ module bic_host_axi_rd
   assign o_host_rid    = out_head.id;
   assign o_host_rdata  = out_head.data;
   assign o_host_rresp  = out_head.resp;
-  assign o_host_rlast  = out_head.last;
+  // the queue storage has no reset, so last is held low while no beat is valid
+  assign o_host_rlast  = out_valid && out_head.last;
 
   assign o_idle = (busy_r == '0) && !land_r && !out_valid;
 
@@ -596,16 +615,23 @@ module bic_host_axi_rd
   else $error("bic_host_axi_rd: output queue overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |->
-      busy_r[rd_tag] && arrival.info.owns && !nodata_r[rd_tag] &&
-      i_rd_info.ctx[CTX_W-1:RTAG_W] == '0 && i_rd_info.src == SRC_W'(RD_SRC_HOST) &&
+      busy_r[rd_tag] && arrival.info.owns && !nodata_r[rd_tag] && !(rd_cold && arrived_r[rd_tag]) &&
+      i_rd_info.ctx[COLD_CTX_BIT-1:RTAG_W] == '0 && i_rd_info.src == SRC_W'(RD_SRC_HOST) &&
       i_rd_info.beat <= AXI_LEN_W'(class_mask(
       arrival.info.size_class
-  )) && i_rd_info.beat <= arrival.info.len && !slot_valid_r[write_slot])
+  )) && i_rd_info.beat <= arrival.info.len && (cold_end || !slot_valid_r[write_slot]))
   else $error("bic_host_axi_rd: read data outside its tag's block");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && !rd_cold |->
       i_rd_info.last == (i_rd_info.beat == arrival.info.len))
   else $error("bic_host_axi_rd: last beat flag out of step with the burst length");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid && rd_cold && !cold_end |->
+      !i_rd_info.err)
+  else $error("bic_host_axi_rd: decoded line with an error flag");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_rvalid |-> !o_host_rlast)
+  else $error("bic_host_axi_rd: last flag without a beat");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |->
       busy_r[i_cpl_tag] && !nodata_r[i_cpl_tag] && !arrived_r[i_cpl_tag])

@@ -1,5 +1,6 @@
 module bic_host_pipe
   import bic_pkg::*;
+  import bic_host_pkg::*;
 #(
     parameter int DISPATCH_DEPTH = 8,
     // cold writes claim a write-triggered promotion once the promotion path exists
@@ -61,6 +62,7 @@ module bic_host_pipe
     output logic                     o_mg_claim_valid,
     output mig_kind_e                o_mg_claim_kind,
     output logic        [SLOT_W-1:0] o_mg_claim_slot,
+    output logic        [       1:0] o_mg_claim_block,
     output logic        [PAGE_W-1:0] o_mg_claim_page,
     output meta_entry_t              o_mg_claim_entry,
     input  logic                     i_mg_op_valid,
@@ -76,6 +78,24 @@ module bic_host_pipe
     input  logic                     i_mg_release_ok,
     input  err_cause_e               i_mg_release_cause,
 
+    // cold reads
+    output logic                                              o_cold_valid,
+    output logic       [         RTAG_W-1:0]                  o_cold_tag,
+    output logic       [         LINE_W-1:0]                  o_cold_line_lo,
+    output logic       [         LINE_W-1:0]                  o_cold_line_hi,
+    output logic       [          PTR_W-1:0]                  o_cold_loc,
+    output logic       [BLOCKS_PER_PAGE-1:0][BLOCK_LEN_W-1:0] o_cold_len,
+    input  logic                                              i_cold_done_valid,
+    input  logic       [         RTAG_W-1:0]                  i_cold_done_tag,
+    input  logic                                              i_cold_done_err,
+    input  err_cause_e                                        i_cold_done_cause,
+
+    // hotness of every counted hit
+    output logic               o_hot_valid,
+    output logic  [PAGE_W-1:0] o_hot_page,
+    output tier_e              o_hot_tier,
+    output logic  [ HOT_W-1:0] o_hot_count,
+
     // status
     output logic                 o_idle,
     output logic                 o_err_valid,
@@ -84,46 +104,9 @@ module bic_host_pipe
 );
 
   localparam int PARK_PORTS = 2;
-  localparam int DONE_PORTS = 3;
-  localparam int LOOK_PORTS = 3;
-  localparam int LOOK_RD = 0;
-  localparam int LOOK_WR = 1;
-  localparam int LOOK_BACKLOG = 2;
+  localparam int DONE_PORTS = 4;
+  localparam int LOOK_PORTS = 4;
   localparam int FILL_W = $clog2(DISPATCH_DEPTH + 1);
-
-  // park kinds, same encoding as the hazard table
-  localparam logic [1:0] PARK_TAG = 2'd0;
-  localparam logic [1:0] PARK_MSHR = 2'd1;
-  localparam logic [1:0] PARK_SLOT = 2'd2;
-  localparam logic [1:0] PARK_RETRY = 2'd3;
-
-  typedef struct packed {
-    logic              host;
-    pipe_op_e          op;
-    logic [TAG_W-1:0]  tag;
-    logic              write;
-    logic [PAGE_W-1:0] page;
-    logic [LINE_W-1:0] line_lo;
-    logic [LINE_W-1:0] line_hi;
-    logic [SEQ_W-1:0]  seq;
-    logic              err;
-    err_cause_e        cause;
-    logic [SLOT_W-1:0] slot;
-    meta_entry_t       entry;
-    logic              cache;
-  } stage_op_t;
-
-  typedef enum logic [3:0] {
-    DECIDE_NONE,
-    DECIDE_ZERO,
-    DECIDE_ERROR,
-    DECIDE_READ,
-    DECIDE_WRITE,
-    DECIDE_PARK_MSHR,
-    DECIDE_PARK_RETRY,
-    DECIDE_PARK_SLOT,
-    DECIDE_CLAIM
-  } decision_e;
 
   logic run_r;
 
@@ -133,9 +116,7 @@ module bic_host_pipe
   logic s2_valid_r;
   stage_op_t s2_r;
   logic s3_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // stage 3 needs neither the age nor the op's entry
   stage_op_t s3_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic s3_killed_r;
 
   logic [TAGS-1:0] s2_conflict_r;
@@ -183,18 +164,15 @@ module bic_host_pipe
   logic [TAGS-1:0] create_members;
   logic [SLOTS-1:0] release_vector;
 
-  // dispatch
-  logic rd_fifo_valid;
-  logic rd_fifo_ready;
-  mem_req_t rd_fifo_data;
+  // stage 3 results
   logic [FILL_W-1:0] rd_fifo_count;
-  logic wr_fifo_valid;
-  logic wr_fifo_ready;
-  mem_req_t wr_fifo_data;
   logic [FILL_W-1:0] wr_fifo_count;
-  logic rd_push;
-  logic wr_push;
-  mem_req_t s3_mem_req;
+  logic s3_error;
+  err_cause_e s3_error_cause;
+  logic s3_cpl_valid;
+  logic s3_counted;
+  logic decide_idle;
+  logic [TAGS-1:0] counted_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -260,6 +238,7 @@ module bic_host_pipe
       s1_nxt.err     = replay_err;
       s1_nxt.cause   = replay_cause;
       s1_nxt.cache   = !replay_err;
+      s1_nxt.count   = !counted_r[replay_tag];
     end else if (take_mig) begin
       s1_nxt.op    = i_mg_op.op;
       s1_nxt.page  = i_mg_op.page;
@@ -276,6 +255,7 @@ module bic_host_pipe
       s1_nxt.line_hi = i_iq.line_hi;
       s1_nxt.seq     = load_seq;
       s1_nxt.cache   = 1'b1;
+      s1_nxt.count   = 1'b1;
     end
   end
 
@@ -313,7 +293,7 @@ module bic_host_pipe
   assign o_mc_req.op = s1_r.op;
   assign o_mc_req.page = s1_r.page;
   assign o_mc_req.host_class = s1_r.host;
-  assign o_mc_req.count = s1_r.host;
+  assign o_mc_req.count = s1_r.count;
   assign o_mc_req_entry = s1_r.entry;
 
   bic_hazard_table #(
@@ -397,137 +377,86 @@ module bic_host_pipe
   assign park_kind[0]  = s2_conflict_any ? PARK_TAG : PARK_SLOT;
   assign park_index[0] = s2_conflict_any ? s2_conflict_tag : TAG_W'(drain_slot);
 
-  // stage 3: decision on the entry
-  logic s3_host;
-  logic s3_mig;
-  logic s3_slot_hit;
-  logic [SLOT_W-1:0] s3_slot;
-  logic claim_allowed;
-  decision_e decision;
-  err_cause_e decision_cause;
-  logic pin_create;
-  logic pin_duplicate;
-  tier_e s3_tier;
+  // stage 3: decision, parking, claims and dispatch
+  bic_host_pipe_decide #(
+      .DISPATCH_DEPTH    (DISPATCH_DEPTH),
+      .COLD_WRITE_PROMOTE(COLD_WRITE_PROMOTE)
+  ) u_decide (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fatal          (i_cfg.fatal),
+      .i_s3_valid       (s3_valid_r),
+      .i_s3_killed      (s3_killed_r),
+      .i_s3             (s3_r),
+      .i_mc_rsp         (i_mc_rsp),
+      .i_slot_match     (s3_slot_match),
+      .o_park_valid     (park_valid[1]),
+      .o_park_kind      (park_kind[1]),
+      .o_park_index     (park_index[1]),
+      .o_create_valid   (create_valid),
+      .o_create_slot    (create_slot),
+      .o_error          (s3_error),
+      .o_error_cause    (s3_error_cause),
+      .o_cpl_valid      (s3_cpl_valid),
+      .o_cpl_zero       (o_cpl_zero),
+      .o_cpl_resp       (o_cpl_resp),
+      .o_wgrant_valid   (o_wgrant_valid),
+      .o_wgrant_tag     (o_wgrant_tag),
+      .o_rd_req_valid   (o_rd_req_valid),
+      .o_rd_req         (o_rd_req),
+      .i_rd_req_ready   (i_rd_req_ready),
+      .o_wr_req_valid   (o_wr_req_valid),
+      .o_wr_req         (o_wr_req),
+      .i_wr_req_ready   (i_wr_req_ready),
+      .o_rd_count       (rd_fifo_count),
+      .o_wr_count       (wr_fifo_count),
+      .o_cold_valid     (o_cold_valid),
+      .i_mg_host_slot_ok(i_mg_host_slot_ok),
+      .i_mg_host_slot   (i_mg_host_slot),
+      .o_mg_claim_valid (o_mg_claim_valid),
+      .o_mg_claim_kind  (o_mg_claim_kind),
+      .o_mg_claim_block (o_mg_claim_block),
+      .o_mc_s3_pin      (o_mc_s3_pin),
+      .o_mg_op_rsp_valid(o_mg_op_rsp_valid),
+      .o_mg_op_rsp      (o_mg_op_rsp),
+      .o_mg_host_write  (o_mg_host_write),
+      .o_counted        (s3_counted),
+      .o_hot_valid      (o_hot_valid),
+      .o_hot_page       (o_hot_page),
+      .o_hot_tier       (o_hot_tier),
+      .o_hot_count      (o_hot_count),
+      .o_idle           (decide_idle),
+      .o_stat           (o_stat),
+      .i_issued         (issued),
+      .i_slot_live      (slot_live),
+      .i_slot_members   (slot_members)
+  );
 
-  assign s3_host = s3_valid_r && s3_r.host && !s3_killed_r;
-  assign s3_mig = s3_valid_r && !s3_r.host;
-  assign s3_slot_hit = |s3_slot_match;
-  assign s3_tier = i_mc_rsp.entry.tier;
-  assign claim_allowed = i_mg_host_slot_ok && i_mc_rsp.pin_ok;
-
-  always_comb begin
-    s3_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (s3_slot_match[s]) begin
-        s3_slot = SLOT_W'(s);
-      end
-    end
-  end
-
-  always_comb begin
-    decision = DECIDE_NONE;
-    decision_cause = ERR_NONE;
-    if (s3_host) begin
-      if (s3_r.err) begin
-        decision = DECIDE_ERROR;
-        decision_cause = s3_r.cause;
-      end else if (i_cfg.fatal) begin
-        decision = DECIDE_ERROR;
-        decision_cause = ERR_FATAL_STATE;
-      end else begin
-        case (i_mc_rsp.status)
-          MC_HIT: begin
-            decision = DECIDE_ERROR;
-            decision_cause = ERR_META;
-            if (s3_slot_hit) begin
-              // a page under migration: writes wait unless the frame stays valid
-              if (s3_r.write) begin
-                if (s3_tier == TIER_HOT) begin
-                  decision = DECIDE_WRITE;
-                end else if (s3_tier == TIER_ZERO || s3_tier == TIER_COLD) begin
-                  decision = DECIDE_PARK_SLOT;
-                end
-              end else if (s3_tier == TIER_ZERO) begin
-                decision = DECIDE_ZERO;
-              end else if (s3_tier == TIER_HOT) begin
-                decision = DECIDE_READ;
-              end
-            end else begin
-              case (s3_tier)
-                TIER_ZERO: begin
-                  if (!s3_r.write) begin
-                    decision = DECIDE_ZERO;
-                  end else begin
-                    decision = claim_allowed ? DECIDE_CLAIM : DECIDE_PARK_RETRY;
-                  end
-                end
-                TIER_HOT: decision = s3_r.write ? DECIDE_WRITE : DECIDE_READ;
-                TIER_COLD: begin
-                  if (COLD_WRITE_PROMOTE && s3_r.write) begin
-                    decision = claim_allowed ? DECIDE_CLAIM : DECIDE_PARK_RETRY;
-                  end
-                end
-                default:  ;
-              endcase
-            end
-          end
-          MC_MISS: decision = DECIDE_PARK_MSHR;
-          MC_RETRY, MC_PIN_NO: decision = DECIDE_PARK_RETRY;
-          default: begin
-            decision = DECIDE_ERROR;
-            decision_cause = ERR_META;
-          end
-        endcase
-      end
-    end
-  end
-
-  // parking at stage 3
-  always_comb begin
-    park_valid[1] = 1'b0;
-    park_kind[1]  = PARK_RETRY;
-    park_index[1] = '0;
-    case (decision)
-      DECIDE_PARK_MSHR: begin
-        park_valid[1] = 1'b1;
-        park_kind[1]  = PARK_MSHR;
-        park_index[1] = TAG_W'(i_mc_rsp.mshr);
-      end
-      DECIDE_PARK_RETRY: begin
-        park_valid[1] = 1'b1;
-      end
-      DECIDE_PARK_SLOT: begin
-        park_valid[1] = 1'b1;
-        park_kind[1]  = PARK_SLOT;
-        park_index[1] = TAG_W'(s3_slot);
-      end
-      DECIDE_CLAIM: begin
-        park_valid[1] = 1'b1;
-        park_kind[1]  = PARK_SLOT;
-        park_index[1] = TAG_W'(i_mg_host_slot);
-      end
-      default: ;
-    endcase
-  end
   assign park_tag[1] = s3_r.tag;
-
-  // claim of a host slot
-  assign o_mg_claim_valid = decision == DECIDE_CLAIM;
-  assign o_mg_claim_kind = (s3_tier == TIER_COLD) ? MIG_KIND_WPROMO : MIG_KIND_ZFILL;
   assign o_mg_claim_slot = i_mg_host_slot;
   assign o_mg_claim_page = s3_r.page;
   assign o_mg_claim_entry = i_mc_rsp.entry;
-  assign o_mc_s3_pin = o_mg_claim_valid;
 
-  // migration op responses; a pin of a page that already has a slot is refused
-  assign pin_create = s3_mig && s3_r.op == OP_MIG_PIN && i_mc_rsp.status == MC_HIT &&
-      i_mc_rsp.pinned && !s3_slot_hit;
-  assign pin_duplicate = s3_mig && s3_r.op == OP_MIG_PIN && i_mc_rsp.status == MC_HIT &&
-      s3_slot_hit;
-  assign o_mg_op_rsp_valid = s3_mig;
-  assign o_mg_op_rsp.slot = s3_r.slot;
-  assign o_mg_op_rsp.status = pin_duplicate ? MC_PIN_NO : i_mc_rsp.status;
-  assign o_mg_op_rsp.entry = i_mc_rsp.entry;
+  // cold read record
+  assign o_cold_tag = s3_r.tag[RTAG_W-1:0];
+  assign o_cold_line_lo = s3_r.line_lo;
+  assign o_cold_line_hi = s3_r.line_hi;
+  assign o_cold_loc = i_mc_rsp.entry.loc;
+  assign o_cold_len = i_mc_rsp.entry.len;
+
+  // a hit counts once per accepted request, also when stage 2 parked it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counted_r <= '0;
+    end else begin
+      if (take_intake) begin
+        counted_r[i_iq.tag] <= 1'b0;
+      end
+      if (s3_counted) begin
+        counted_r[s3_r.tag] <= 1'b1;
+      end
+    end
+  end
 
   // slot creation: every issued request of the page, including the two behind it
   logic [TAGS-1:0] s1_onehot;
@@ -542,8 +471,6 @@ module bic_host_pipe
     if (s2_host) begin
       s2_onehot[s2_r.tag] = 1'b1;
     end
-    create_valid = o_mg_claim_valid || pin_create;
-    create_slot = o_mg_claim_valid ? i_mg_host_slot : s3_r.slot;
     create_members = s3_page_eq_r & issued & ~s1_onehot & ~s2_onehot;
     if (s1_host && s1_r.page == s3_r.page) begin
       create_members = create_members | s1_onehot;
@@ -575,236 +502,50 @@ module bic_host_pipe
       .o_quiet         (o_mg_quiet)
   );
 
-  // completions at stage 3 are access done
-  assign o_cpl_valid = decision == DECIDE_ZERO || decision == DECIDE_ERROR;
+  // access done: stage 3 completions, memory responses and cold reads
+  assign o_cpl_valid = s3_cpl_valid;
   assign o_cpl_tag = s3_r.tag;
-  assign o_cpl_zero = decision == DECIDE_ZERO;
-  assign o_cpl_resp = (decision == DECIDE_ZERO) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
 
-  assign done_valid[0] = o_cpl_valid;
+  assign done_valid[0] = s3_cpl_valid;
   assign done_tag[0] = s3_r.tag;
   assign done_valid[1] = i_rd_valid && i_rd_info.src == SRC_W'(RD_SRC_HOST) && i_rd_info.last;
   assign done_tag[1] = i_rd_info.ctx[TAG_W-1:0];
   assign done_valid[2] = i_wr_rsp_valid && i_wr_rsp.src == SRC_W'(WR_SRC_HOST);
   assign done_tag[2] = i_wr_rsp.ctx[TAG_W-1:0];
-
-  // memory request, frames are 4 KB aligned
-  always_comb begin
-    s3_mem_req.addr = {i_mc_rsp.entry.loc, {UNIT_OFS_W{1'b0}}} |
-        MEM_ADDR_W'({s3_r.line_lo, {LINE_OFS_W{1'b0}}});
-    s3_mem_req.len = AXI_LEN_W'(s3_r.line_hi - s3_r.line_lo);
-    s3_mem_req.cls = CLS_HOST;
-    s3_mem_req.ctx = CTX_W'(s3_r.tag);
-  end
-
-  // dispatch with bypass while the FIFO is empty
-  assign rd_push = decision == DECIDE_READ && (rd_fifo_valid || !i_rd_req_ready);
-  assign wr_push = decision == DECIDE_WRITE && (wr_fifo_valid || !i_wr_req_ready);
-  assign o_rd_req_valid = rd_fifo_valid || decision == DECIDE_READ;
-  assign o_rd_req = rd_fifo_valid ? rd_fifo_data : s3_mem_req;
-  assign o_wr_req_valid = wr_fifo_valid || decision == DECIDE_WRITE;
-  assign o_wr_req = wr_fifo_valid ? wr_fifo_data : s3_mem_req;
-  assign o_wgrant_valid = o_wr_req_valid && i_wr_req_ready;
-  assign o_wgrant_tag = o_wr_req.ctx[TAG_W-1:0];
-
-  bic_fifo #(
-      .WIDTH($bits(mem_req_t)),
-      .DEPTH(DISPATCH_DEPTH)
-  ) u_rd_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rd_push),
-      .o_ready(rd_fifo_ready),
-      .i_data (s3_mem_req),
-      .o_valid(rd_fifo_valid),
-      .i_ready(i_rd_req_ready),
-      .o_data (rd_fifo_data),
-      .o_count(rd_fifo_count)
-  );
-
-  bic_fifo #(
-      .WIDTH($bits(mem_req_t)),
-      .DEPTH(DISPATCH_DEPTH)
-  ) u_wr_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(wr_push),
-      .o_ready(wr_fifo_ready),
-      .i_data (s3_mem_req),
-      .o_valid(wr_fifo_valid),
-      .i_ready(i_wr_req_ready),
-      .o_data (wr_fifo_data),
-      .o_count(wr_fifo_count)
-  );
+  assign done_valid[3] = i_cold_done_valid;
+  assign done_tag[3] = {1'b0, i_cold_done_tag};
 
   // error records
-  // A memory error on host data is logged once per request, at the last read beat or at the
-  // write response, with the first line of the request taken from the table. One record
-  // leaves per cycle. A read record goes first, because the front end may hand its tag to a
-  // new request one cycle after the last beat and the log reads the AXI ID through the tag.
-  // Records that lose the arbitration wait in a per-tag backlog, and intake stops while the
-  // backlog holds any, so no tag is loaded again before its record is out.
-  logic rd_host_beat;
-  logic [TAG_W-1:0] rd_tag;
-  logic [TAG_W-1:0] wr_tag;
-  logic rd_log;
-  logic wr_log;
-  logic s3_log;
-  logic [READ_TAGS-1:0] rd_err_r;
-  logic [TAGS-1:0] backlog_r;
-  err_cause_e backlog_cause_r[TAGS];
-  logic [TAG_W-1:0] backlog_tag;
-  logic [TAGS-1:0] backlog_set;
-  logic [TAGS-1:0] backlog_clear;
-  logic err_valid_nxt;
-  err_rec_t err_nxt;
+  bic_host_pipe_log u_log (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd_info     (i_rd_info),
+      .i_wr_rsp_valid(i_wr_rsp_valid),
+      .i_wr_rsp      (i_wr_rsp),
+      .i_s3_log      (s3_error),
+      .i_s3_tag      (s3_r.tag),
+      .i_s3_cause    (s3_error_cause),
+      .i_s3_page     (s3_r.page),
+      .i_s3_line_lo  (s3_r.line_lo),
+      .i_cold_log    (i_cold_done_valid && i_cold_done_err),
+      .i_cold_tag    ({1'b0, i_cold_done_tag}),
+      .i_cold_cause  (i_cold_done_cause),
+      .o_look_tag    (look_tag),
+      .i_look_page   (look_page),
+      .i_look_line_lo(look_line_lo),
+      .o_backlog_any (backlog_any),
+      .o_err_valid   (o_err_valid),
+      .o_err         (o_err)
+  );
 
-  assign rd_host_beat = i_rd_valid && i_rd_info.src == SRC_W'(RD_SRC_HOST);
-  assign rd_tag = i_rd_info.ctx[TAG_W-1:0];
-  assign wr_tag = i_wr_rsp.ctx[TAG_W-1:0];
-  assign rd_log = rd_host_beat && i_rd_info.last && (i_rd_info.err || rd_err_r[rd_tag[RTAG_W-1:0]]);
-  assign wr_log = i_wr_rsp_valid && i_wr_rsp.src == SRC_W'(WR_SRC_HOST) && i_wr_rsp.err;
-  assign s3_log = decision == DECIDE_ERROR;
-  assign backlog_any = |backlog_r;
-
-  assign look_tag[LOOK_RD] = rd_tag;
-  assign look_tag[LOOK_WR] = wr_tag;
-  assign look_tag[LOOK_BACKLOG] = backlog_tag;
-
-  // read errors seen on earlier beats
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_err_r <= '0;
-    end else if (rd_host_beat) begin
-      rd_err_r[rd_tag[RTAG_W-1:0]] <= !i_rd_info.last && (i_rd_info.err ||
-          rd_err_r[rd_tag[RTAG_W-1:0]]);
-    end
-  end
-
-  always_comb begin
-    backlog_tag = '0;
-    for (int e = TAGS - 1; e >= 0; e--) begin
-      if (backlog_r[e]) begin
-        backlog_tag = TAG_W'(e);
-      end
-    end
-  end
-
-  // arbitration: read, backlog, write, stage 3
-  always_comb begin
-    err_valid_nxt = 1'b1;
-    err_nxt = '0;
-    backlog_set = '0;
-    backlog_clear = '0;
-    if (rd_log) begin
-      err_nxt.cause = ERR_HOST_MEM;
-      err_nxt.addr  = {look_page[LOOK_RD], look_line_lo[LOOK_RD], {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(rd_tag);
-    end else if (backlog_any) begin
-      err_nxt.cause = backlog_cause_r[backlog_tag];
-      err_nxt.addr = {look_page[LOOK_BACKLOG], look_line_lo[LOOK_BACKLOG], {LINE_OFS_W{1'b0}}};
-      err_nxt.id = ERR_ID_W'(backlog_tag);
-      backlog_clear[backlog_tag] = 1'b1;
-    end else if (wr_log) begin
-      err_nxt.cause = ERR_HOST_MEM;
-      err_nxt.addr  = {look_page[LOOK_WR], look_line_lo[LOOK_WR], {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(wr_tag);
-    end else if (s3_log) begin
-      err_nxt.cause = decision_cause;
-      err_nxt.addr  = {s3_r.page, s3_r.line_lo, {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(s3_r.tag);
-    end else begin
-      err_valid_nxt = 1'b0;
-    end
-    if (wr_log && (rd_log || backlog_any)) begin
-      backlog_set[wr_tag] = 1'b1;
-    end
-    if (s3_log && (rd_log || backlog_any || wr_log)) begin
-      backlog_set[s3_r.tag] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      backlog_r <= '0;
-    end else begin
-      backlog_r <= (backlog_r & ~backlog_clear) | backlog_set;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < TAGS; e++) begin
-      if (backlog_set[e]) begin
-        backlog_cause_r[e] <= (wr_log && wr_tag == TAG_W'(e)) ? ERR_HOST_MEM : decision_cause;
-      end
-    end
-  end
-
-  // statistics and host write notices, registered
-  logic [STATS-1:0] stat_nxt;
-  logic err_valid_r;
-  err_rec_t err_r;
-  logic [STATS-1:0] stat_r;
-  logic [SLOTS-1:0] host_write_r;
-
-  always_comb begin
-    stat_nxt = '0;
-    stat_nxt[STAT_RD_ZERO] = decision == DECIDE_ZERO;
-    stat_nxt[STAT_RD_HOT] = decision == DECIDE_READ;
-    stat_nxt[STAT_WR_HOT] = decision == DECIDE_WRITE;
-    stat_nxt[STAT_WR_ZERO] = decision == DECIDE_CLAIM && s3_tier == TIER_ZERO;
-    stat_nxt[STAT_RD_COLD] = decision == DECIDE_ERROR && decision_cause == ERR_META &&
-        i_mc_rsp.status == MC_HIT && s3_tier == TIER_COLD && !s3_r.write;
-    stat_nxt[STAT_WR_COLD] = s3_r.write && s3_tier == TIER_COLD && i_mc_rsp.status == MC_HIT &&
-        ((decision == DECIDE_ERROR && decision_cause == ERR_META) || decision == DECIDE_CLAIM);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_valid_r  <= 1'b0;
-      stat_r       <= '0;
-      host_write_r <= '0;
-    end else begin
-      err_valid_r  <= err_valid_nxt;
-      stat_r       <= stat_nxt;
-      host_write_r <= (decision == DECIDE_WRITE) ? s3_slot_match : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    err_r <= err_nxt;
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
-  assign o_stat = stat_r;
-  assign o_mg_host_write = host_write_r;
-
-  assign o_idle = !(|busy) && !s1_valid_r && !s2_valid_r && !s3_valid_r && !rd_fifo_valid &&
-      !wr_fifo_valid && !backlog_any && !err_valid_r;
+  assign o_idle = !(|busy) && !s1_valid_r && !s2_valid_r && !s3_valid_r && decide_idle &&
+      !backlog_any && !o_err_valid;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mc_rsp_valid == (s3_valid_r && s3_r.cache))
   else $error("bic_host_pipe: cache response out of step with stage 3");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_push |-> rd_fifo_ready)
-  else $error("bic_host_pipe: read dispatch FIFO overflow");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_push |-> wr_fifo_ready)
-  else $error("bic_host_pipe: write dispatch FIFO overflow");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
-      o_rd_req
-  ))
-  else $error("bic_host_pipe: read request dropped before its handshake");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
-      o_wr_req
-  ))
-  else $error("bic_host_pipe: write request dropped before its handshake");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mc_hold |=> !s1_valid_r)
   else $error("bic_host_pipe: op entered stage 1 during a hold");
@@ -828,39 +569,6 @@ module bic_host_pipe
       s2_valid_r && s2_r.host |-> issued[s2_r.tag])
   else $error("bic_host_pipe: stage 2 request is not issued");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_host |-> issued[s3_r.tag])
-  else $error("bic_host_pipe: stage 3 request is not issued");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_fifo_valid |->
-      issued[rd_fifo_data.ctx[TAG_W-1:0]])
-  else $error("bic_host_pipe: queued read is not issued");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fifo_valid |->
-      issued[wr_fifo_data.ctx[TAG_W-1:0]])
-  else $error("bic_host_pipe: queued write is not issued");
-
-  // no memory request for a page whose slot holds its writes
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decision == DECIDE_WRITE && s3_slot_hit |-> s3_tier == TIER_HOT)
-  else $error("bic_host_pipe: write dispatched to a page held by its slot");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (decision == DECIDE_READ || decision == DECIDE_WRITE) && s3_slot_hit |->
-      slot_members[s3_slot][s3_r.tag])
-  else $error("bic_host_pipe: dispatch to a page under migration outside its member set");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decision == DECIDE_READ || decision == DECIDE_WRITE |->
-      i_mc_rsp.entry.loc[UNIT_OFS_W-LINE_OFS_W-1:0] == '0)
-  else $error("bic_host_pipe: hot frame not 4 KB aligned");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mg_claim_valid |->
-      i_mg_host_slot_ok && i_mc_rsp.pin_ok && !s3_slot_hit && !slot_live[i_mg_host_slot])
-  else $error("bic_host_pipe: claim without a free host slot");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pin_create |-> !slot_live[s3_r.slot])
-  else $error("bic_host_pipe: pin of a live slot");
-
   // member sets only hold issued requests
   generate
     for (genvar s = 0; s < SLOTS; s++) begin : gen_member_check
@@ -872,18 +580,11 @@ module bic_host_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r |-> !o_iq_ready && !o_mg_op_ready)
   else $error("bic_host_pipe: intake ready out of reset");
 
-  // a tag holds at most one error record
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (backlog_set & backlog_r) == '0)
-  else $error("bic_host_pipe: second error record for a tag in the backlog");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_log && s3_log && wr_tag == s3_r.tag))
-  else $error("bic_host_pipe: write response and stage 3 error for one tag");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_log |-> !rd_tag[TAG_W-1])
-  else $error("bic_host_pipe: host read data for a write tag");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_intake |-> !backlog_any)
   else $error("bic_host_pipe: intake while error records wait");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |-> s3_r.count || counted_r[s3_r.tag])
+  else $error("bic_host_pipe: cold read never counted");
 `endif
 
 endmodule

@@ -1,7 +1,10 @@
 module bic_host_port
   import bic_pkg::*;
+  import bic_lz4_dec_pkg::*;
 #(
-  parameter int ID_W = 8
+  parameter int ID_W = 8,
+  parameter int DEC_CREDITS = 32,
+  parameter bit COLD_WRITE_PROMOTE = 1'b0
 ) (
   input  logic                         i_clk,
   input  logic                         i_rst_n,
@@ -74,6 +77,7 @@ module bic_host_port
   output logic                         o_mg_claim_valid,
   output mig_kind_e                    o_mg_claim_kind,
   output logic [SLOT_W-1:0]            o_mg_claim_slot,
+  output logic [1:0]                   o_mg_claim_block,
   output logic [PAGE_W-1:0]            o_mg_claim_page,
   output meta_entry_t                  o_mg_claim_entry,
   input  logic                         i_mg_op_valid,
@@ -88,6 +92,22 @@ module bic_host_port
   input  logic [SLOT_W-1:0]            i_mg_release_slot,
   input  logic                         i_mg_release_ok,
   input  err_cause_e                   i_mg_release_cause,
+
+  // decoder host class
+  output logic                         o_dec_job_valid,
+  output dec_job_t                     o_dec_job,
+  input  logic                         i_dec_job_ready,
+  input  logic                         i_dec_line_valid,
+  input  dec_line_t                    i_dec_line,
+  input  logic                         i_dec_done_valid,
+  input  dec_done_t                    i_dec_done,
+  output logic                         o_dec_credit,
+
+  // hotness of every counted hit
+  output logic                         o_hot_valid,
+  output logic [PAGE_W-1:0]            o_hot_page,
+  output tier_e                        o_hot_tier,
+  output logic [HOT_W-1:0]             o_hot_count,
 
   output logic                         o_idle,
   output logic                         o_axi_err_valid,
@@ -112,6 +132,30 @@ module bic_host_port
   logic [STATS-1:0]           pipe_stat;
   err_rec_t                   pipe_err;
   logic [ID_W-1:0]            pipe_err_host_id;
+  logic                       cold_idle;
+  logic                       cold_valid;
+  logic [RTAG_W-1:0]          cold_tag;
+  logic [LINE_W-1:0]          cold_line_lo;
+  logic [LINE_W-1:0]          cold_line_hi;
+  logic [PTR_W-1:0]           cold_loc;
+  logic [BLOCKS_PER_PAGE-1:0][BLOCK_LEN_W-1:0] cold_len;
+  logic                       cold_done_valid;
+  logic [RTAG_W-1:0]          cold_done_tag;
+  logic                       cold_done_err;
+  err_cause_e                 cold_done_cause;
+  logic                       cold_beat_valid;
+  mem_rd_info_t               cold_beat_info;
+  logic [DATA_W-1:0]          cold_beat_data;
+  logic                       host_beat;
+  logic                       front_rd_valid;
+  mem_rd_info_t               front_rd_info;
+  logic [DATA_W-1:0]          front_rd_data;
+
+  // decoded lines fill the read buffer in cycles without a host memory beat
+  assign host_beat      = i_rd_valid && i_rd_info.src == SRC_W'(RD_SRC_HOST);
+  assign front_rd_valid = i_rd_valid || cold_beat_valid;
+  assign front_rd_info  = cold_beat_valid ? cold_beat_info : i_rd_info;
+  assign front_rd_data  = cold_beat_valid ? cold_beat_data : i_rd_data;
 
   // axi front end
   bic_host_axi #(
@@ -164,9 +208,9 @@ module bic_host_port
     .o_wd_data     (o_wd_data),
     .o_wd_strb     (o_wd_strb),
     .i_wd_ready    (i_wd_ready),
-    .i_rd_valid    (i_rd_valid),
-    .i_rd_info     (i_rd_info),
-    .i_rd_data     (i_rd_data),
+    .i_rd_valid    (front_rd_valid),
+    .i_rd_info     (front_rd_info),
+    .i_rd_data     (front_rd_data),
     .i_wr_rsp_valid(i_wr_rsp_valid),
     .i_wr_rsp      (i_wr_rsp),
     .o_idle        (axi_idle),
@@ -176,7 +220,9 @@ module bic_host_port
   );
 
   // request pipeline and hazard table
-  bic_host_pipe u_pipe (
+  bic_host_pipe #(
+    .COLD_WRITE_PROMOTE(COLD_WRITE_PROMOTE)
+  ) u_pipe (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_cfg             (i_cfg),
@@ -215,6 +261,7 @@ module bic_host_port
     .o_mg_claim_valid  (o_mg_claim_valid),
     .o_mg_claim_kind   (o_mg_claim_kind),
     .o_mg_claim_slot   (o_mg_claim_slot),
+    .o_mg_claim_block  (o_mg_claim_block),
     .o_mg_claim_page   (o_mg_claim_page),
     .o_mg_claim_entry  (o_mg_claim_entry),
     .i_mg_op_valid     (i_mg_op_valid),
@@ -229,10 +276,55 @@ module bic_host_port
     .i_mg_release_slot (i_mg_release_slot),
     .i_mg_release_ok   (i_mg_release_ok),
     .i_mg_release_cause(i_mg_release_cause),
+    .o_cold_valid      (cold_valid),
+    .o_cold_tag        (cold_tag),
+    .o_cold_line_lo    (cold_line_lo),
+    .o_cold_line_hi    (cold_line_hi),
+    .o_cold_loc        (cold_loc),
+    .o_cold_len        (cold_len),
+    .i_cold_done_valid (cold_done_valid),
+    .i_cold_done_tag   (cold_done_tag),
+    .i_cold_done_err   (cold_done_err),
+    .i_cold_done_cause (cold_done_cause),
+    .o_hot_valid       (o_hot_valid),
+    .o_hot_page        (o_hot_page),
+    .o_hot_tier        (o_hot_tier),
+    .o_hot_count       (o_hot_count),
     .o_idle            (pipe_idle),
     .o_err_valid       (o_pipe_err_valid),
     .o_err             (pipe_err),
     .o_stat            (pipe_stat)
+  );
+
+  // cold reads: decoder jobs and line intake
+  bic_host_cold #(
+    .LINE_CREDITS(DEC_CREDITS)
+  ) u_cold (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_req_valid  (cold_valid),
+    .i_req_tag    (cold_tag),
+    .i_req_line_lo(cold_line_lo),
+    .i_req_line_hi(cold_line_hi),
+    .i_req_loc    (cold_loc),
+    .i_req_len    (cold_len),
+    .o_job_valid  (o_dec_job_valid),
+    .o_job        (o_dec_job),
+    .i_job_ready  (i_dec_job_ready),
+    .i_line_valid (i_dec_line_valid),
+    .i_line       (i_dec_line),
+    .i_done_valid (i_dec_done_valid),
+    .i_done       (i_dec_done),
+    .o_credit     (o_dec_credit),
+    .i_port_busy  (host_beat),
+    .o_beat_valid (cold_beat_valid),
+    .o_beat_info  (cold_beat_info),
+    .o_beat_data  (cold_beat_data),
+    .o_done_valid (cold_done_valid),
+    .o_done_tag   (cold_done_tag),
+    .o_done_err   (cold_done_err),
+    .o_done_cause (cold_done_cause),
+    .o_idle       (cold_idle)
   );
 
   // the pipeline records the tag, the log wants the host id
@@ -241,7 +333,7 @@ module bic_host_port
     o_pipe_err.id = ERR_ID_W'(pipe_err_host_id);
   end
 
-  assign o_idle = axi_idle & pipe_idle;
+  assign o_idle = axi_idle & pipe_idle & cold_idle;
   assign o_stat = axi_stat | pipe_stat;
 
 endmodule

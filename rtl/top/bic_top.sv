@@ -1,5 +1,6 @@
 module bic_top
   import bic_pkg::*;
+  import bic_lz4_dec_pkg::*;
 #(
   parameter int ID_W = 8
 ) (
@@ -89,6 +90,7 @@ module bic_top
   localparam int ERR_ALLOC_SRC = 3;
   localparam int ERR_MIG_SRC = 4;
   localparam int ERR_LZ4_SRC = 5;
+  localparam int DEC_HOST_CREDITS = 32;
 
   cfg_t                                cfg;
   logic [EPOCH_W-1:0]                  epoch;
@@ -122,6 +124,33 @@ module bic_top
   logic [MSHR_W-1:0]                   mc_fill_mshr;
   logic                                mc_fill_err;
   logic                                mc_retry_wake;
+
+  // host port to decoder
+  logic                                dec_host_job_valid;
+  dec_job_t                            dec_host_job;
+  logic                                dec_host_job_ready;
+  logic                                dec_line_valid;
+  dec_line_t                           dec_line;
+  logic                                dec_done_valid;
+  dec_done_t                           dec_done;
+  logic [CLASSES-1:0]                  dec_credit;
+  logic [STATS-1:0]                    dec_stat;
+
+  // outputs for units not yet connected
+  // the migration engine takes the claim block, and the policy unit the hotness hints,
+  // once promotion is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]                          mg_claim_block;
+  logic                                hot_valid;
+  logic [PAGE_W-1:0]                   hot_page;
+  tier_e                               hot_tier;
+  logic [HOT_W-1:0]                    hot_count;
+  // the host port logs a failed host job itself, and a promotion logs through the engine
+  logic                                dec_err_valid;
+  err_rec_t                            dec_err;
+  // the host port and the engine report their own decoder work as busy
+  logic                                dec_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // pipeline to migration engine
   logic                                mg_host_slot_ok;
@@ -187,7 +216,8 @@ module bic_top
 
   // host port and ordering
   bic_host_port #(
-    .ID_W(ID_W)
+    .ID_W       (ID_W),
+    .DEC_CREDITS(DEC_HOST_CREDITS)
   ) u_host_port (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -252,6 +282,7 @@ module bic_top
     .o_mg_claim_valid  (mg_claim_valid),
     .o_mg_claim_kind   (mg_claim_kind),
     .o_mg_claim_slot   (mg_claim_slot),
+    .o_mg_claim_block  (mg_claim_block),
     .o_mg_claim_page   (mg_claim_page),
     .o_mg_claim_entry  (mg_claim_entry),
     .i_mg_op_valid     (mg_op_valid),
@@ -266,6 +297,18 @@ module bic_top
     .i_mg_release_slot (mg_release_slot),
     .i_mg_release_ok   (mg_release_ok),
     .i_mg_release_cause(mg_release_cause),
+    .o_dec_job_valid   (dec_host_job_valid),
+    .o_dec_job         (dec_host_job),
+    .i_dec_job_ready   (dec_host_job_ready),
+    .i_dec_line_valid  (dec_line_valid),
+    .i_dec_line        (dec_line),
+    .i_dec_done_valid  (dec_done_valid),
+    .i_dec_done        (dec_done),
+    .o_dec_credit      (dec_credit[DEC_HOST]),
+    .o_hot_valid       (hot_valid),
+    .o_hot_page        (hot_page),
+    .o_hot_tier        (hot_tier),
+    .o_hot_count       (hot_count),
     .o_idle            (host_idle),
     .o_axi_err_valid   (err_valid[ERR_AXI]),
     .o_axi_err         (err[ERR_AXI]),
@@ -411,6 +454,49 @@ module bic_top
     .o_cached        (pool_cached)
   );
 
+  // decoder promotion class, tied off until promotions are built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                dec_promo_job_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                dec_promo_job_valid;
+  dec_job_t                            dec_promo_job;
+  logic                                dec_promo_urgent;
+
+  assign dec_promo_job_valid   = 1'b0;
+  assign dec_promo_job         = '0;
+  assign dec_promo_urgent      = 1'b0;
+  assign dec_credit[DEC_PROMO] = 1'b0;
+
+  // LZ4 decompressor
+  bic_lz4_dec #(
+    .HOST_CREDITS(DEC_HOST_CREDITS)
+  ) u_lz4_dec (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_host_job_valid (dec_host_job_valid),
+    .o_host_job_ready (dec_host_job_ready),
+    .i_host_job       (dec_host_job),
+    .i_promo_job_valid(dec_promo_job_valid),
+    .o_promo_job_ready(dec_promo_job_ready),
+    .i_promo_job      (dec_promo_job),
+    .i_promo_urgent   (dec_promo_urgent),
+    .o_rd_req_valid   ({rd_req_valid[RD_SRC_DECP], rd_req_valid[RD_SRC_DEC]}),
+    .o_rd_req         ({rd_req[RD_SRC_DECP], rd_req[RD_SRC_DEC]}),
+    .i_rd_req_ready   ({rd_req_ready[RD_SRC_DECP], rd_req_ready[RD_SRC_DEC]}),
+    .i_rd_valid       (rd_valid),
+    .i_rd_info        (rd_info),
+    .i_rd_data        (rd_data),
+    .i_credit         (dec_credit),
+    .o_line_valid     (dec_line_valid),
+    .o_line           (dec_line),
+    .o_done_valid     (dec_done_valid),
+    .o_done           (dec_done),
+    .o_err_valid      (dec_err_valid),
+    .o_err            (dec_err),
+    .o_stat           (dec_stat),
+    .o_idle           (dec_idle)
+  );
+
   // clients of later units, whose ready bits are left unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_SRCS-1:0] rd_ready_spare;
@@ -420,14 +506,10 @@ module bic_top
   assign rd_ready_spare = rd_req_ready;
   assign wr_ready_spare = wr_req_ready;
   assign wd_ready_spare = wd_ready;
-  assign rd_req_valid[RD_SRC_DEC]  = 1'b0;
-  assign rd_req[RD_SRC_DEC]        = '0;
   assign rd_req_valid[RD_SRC_ENC]  = 1'b0;
   assign rd_req[RD_SRC_ENC]        = '0;
   assign rd_req_valid[RD_SRC_SCAN] = 1'b0;
   assign rd_req[RD_SRC_SCAN]       = '0;
-  assign rd_req_valid[RD_SRC_DECP] = 1'b0;
-  assign rd_req[RD_SRC_DECP]       = '0;
   assign wr_req_valid[WR_SRC_DEC]  = 1'b0;
   assign wr_req[WR_SRC_DEC]        = '0;
   assign wd_valid[WR_SRC_DEC]      = 1'b0;
@@ -534,7 +616,7 @@ module bic_top
     .i_alloc_idle     (alloc_idle),
     .i_err_valid      (err_valid),
     .i_err            (err),
-    .i_stat           (host_stat | meta_stat | alloc_stat | mig_stat | mem_stat),
+    .i_stat           (host_stat | meta_stat | alloc_stat | mig_stat | mem_stat | dec_stat),
     .i_pool_free      (pool_free),
     .i_pool_depth     (pool_depth),
     .i_pool_bump      (pool_bump),

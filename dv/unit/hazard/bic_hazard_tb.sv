@@ -66,6 +66,7 @@ module bic_hazard_tb;
   logic mg_claim_valid;
   mig_kind_e mg_claim_kind;
   logic [SLOT_W-1:0] mg_claim_slot;
+  logic [1:0] mg_claim_block;
   logic [PAGE_W-1:0] mg_claim_page;
   meta_entry_t mg_claim_entry;
   logic mg_op_valid;
@@ -80,6 +81,20 @@ module bic_hazard_tb;
   logic [SLOT_W-1:0] mg_release_slot;
   logic mg_release_ok;
   err_cause_e mg_release_cause;
+  logic cold_valid;
+  logic [RTAG_W-1:0] cold_tag;
+  logic [LINE_W-1:0] cold_line_lo;
+  logic [LINE_W-1:0] cold_line_hi;
+  logic [PTR_W-1:0] cold_loc;
+  logic [BLOCKS_PER_PAGE-1:0][BLOCK_LEN_W-1:0] cold_len;
+  logic cold_done_valid;
+  logic [RTAG_W-1:0] cold_done_tag;
+  logic cold_done_err;
+  err_cause_e cold_done_cause;
+  logic hot_valid;
+  logic [PAGE_W-1:0] hot_page;
+  tier_e hot_tier;
+  logic [HOT_W-1:0] hot_count;
   logic idle;
   logic err_valid;
   err_rec_t err;
@@ -124,6 +139,7 @@ module bic_hazard_tb;
       .o_mg_claim_valid  (mg_claim_valid),
       .o_mg_claim_kind   (mg_claim_kind),
       .o_mg_claim_slot   (mg_claim_slot),
+      .o_mg_claim_block  (mg_claim_block),
       .o_mg_claim_page   (mg_claim_page),
       .o_mg_claim_entry  (mg_claim_entry),
       .i_mg_op_valid     (mg_op_valid),
@@ -138,6 +154,20 @@ module bic_hazard_tb;
       .i_mg_release_slot (mg_release_slot),
       .i_mg_release_ok   (mg_release_ok),
       .i_mg_release_cause(mg_release_cause),
+      .o_cold_valid      (cold_valid),
+      .o_cold_tag        (cold_tag),
+      .o_cold_line_lo    (cold_line_lo),
+      .o_cold_line_hi    (cold_line_hi),
+      .o_cold_loc        (cold_loc),
+      .o_cold_len        (cold_len),
+      .i_cold_done_valid (cold_done_valid),
+      .i_cold_done_tag   (cold_done_tag),
+      .i_cold_done_err   (cold_done_err),
+      .i_cold_done_cause (cold_done_cause),
+      .o_hot_valid       (hot_valid),
+      .o_hot_page        (hot_page),
+      .o_hot_tier        (hot_tier),
+      .o_hot_count       (hot_count),
       .o_idle            (idle),
       .o_err_valid       (err_valid),
       .o_err             (err),
@@ -164,6 +194,7 @@ module bic_hazard_tb;
 
   // pages as the cache stand-in sees them
   page_kind_e page_kind[int];
+  bit page_corrupt[int];
   int page_loc[int];
   bit page_cached[int];
   bit page_pinned[int];
@@ -186,6 +217,7 @@ module bic_hazard_tb;
   int r_acc_cyc[MAX_REQS];
   int r_err_beat[MAX_REQS];
   bit r_expect_err[MAX_REQS];
+  int r_counted[MAX_REQS];
   int r_expect[MAX_REQS][LINES];
   int r_result[MAX_REQS][LINES];
   int tag_req[TAGS];
@@ -195,6 +227,17 @@ module bic_hazard_tb;
   // reference memory and device memory, one value per line
   int ref_mem[longint];
   int dev_mem[longint];
+
+  // cold read stand-in: each read completes after a random decode time
+  typedef struct {
+    int acc;
+    int at;
+  } cold_op_t;
+  cold_op_t cold_q[$];
+  int cold_lat_min;
+  int cold_lat_max;
+  int counted_hits;
+  int hot_hints;
 
   // error records seen, keyed by cause, address and tag
   int err_seen[string];
@@ -212,6 +255,7 @@ module bic_hazard_tb;
     int cyc;
     mc_req_t req;
     meta_entry_t entry;
+    int tag;
   } cache_req_t;
   cache_req_t cache_q[$];
   bit mshr_busy[MSHRS];
@@ -261,6 +305,14 @@ module bic_hazard_tb;
     return 1000000 + page * LINES + line;
   endfunction
 
+  function automatic int cold_init(int page, int line);
+    return 2000000 + page * LINES + line;
+  endfunction
+
+  function automatic int cold_block_len(int page, int block);
+    return (block == 2) ? 1024 : 100 * (block + 1) + page % 7;
+  endfunction
+
   task automatic fail(string text);
     test_errors++;
     if (test_errors <= 10) begin
@@ -279,6 +331,7 @@ module bic_hazard_tb;
       KIND_COLD: begin
         entry.tier = TIER_COLD;
         entry.loc  = PTR_W'(page_loc[page] * UNITS_PER_FRAME);
+        for (int b = 0; b < BLOCKS_PER_PAGE; b++) entry.len[b] = BLOCK_LEN_W'(cold_block_len(page, b));
       end
       KIND_BAD: entry.tier = TIER_BAD;
       default:  entry.tier = TIER_ZERO;
@@ -288,6 +341,7 @@ module bic_hazard_tb;
 
   task automatic add_page(int page, page_kind_e kind, bit cached);
     page_kind[page]   = kind;
+    page_corrupt[page] = 1'b0;
     page_cached[page] = cached;
     page_pinned[page] = 1'b0;
     page_loc[page]    = 0;
@@ -296,7 +350,8 @@ module bic_hazard_tb;
       frame_next++;
     end
     for (int l = 0; l < LINES; l++) begin
-      ref_mem[longint'(page)*LINES+l] = (kind == KIND_HOT) ? hot_init(page, l) : 0;
+      ref_mem[longint'(page)*LINES+l] = (kind == KIND_HOT) ? hot_init(page, l) :
+          (kind == KIND_COLD) ? cold_init(page, l) : 0;
       if (kind == KIND_HOT) begin
         dev_mem[longint'(page_loc[page])*LINES+l] = hot_init(page, l);
       end
@@ -335,6 +390,7 @@ module bic_hazard_tb;
     policy_pct = 0;
     mig_delay = 10;
     page_kind.delete();
+    page_corrupt.delete();
     page_loc.delete();
     page_cached.delete();
     page_pinned.delete();
@@ -351,6 +407,11 @@ module bic_hazard_tb;
     claims = 0;
     for (int s = 0; s < STATS; s++) stat_count[s] = 0;
     cache_q.delete();
+    cold_q.delete();
+    cold_lat_min = 10;
+    cold_lat_max = 60;
+    counted_hits = 0;
+    hot_hints = 0;
     mem_q.delete();
     beat_q.delete();
     bresp_q.delete();
@@ -444,6 +505,24 @@ module bic_hazard_tb;
       wr_rsp.err   = bresp_q.pop_front() >= 256;
     end
 
+    cold_done_valid = 1'b0;
+    cold_done_tag = '0;
+    cold_done_err = 1'b0;
+    cold_done_cause = ERR_NONE;
+    for (int i = 0; i < cold_q.size(); i++) begin
+      if (cold_q[i].at <= cyc) begin
+        int a;
+        a = cold_q[i].acc;
+        cold_q.delete(i);
+        cold_done_valid = 1'b1;
+        cold_done_tag = RTAG_W'(r_tag[a]);
+        cold_done_err = page_corrupt[r_page[a]];
+        cold_done_cause = cold_done_err ? ERR_STREAM : ERR_NONE;
+        for (int l = r_lo[a]; l <= r_hi[a]; l++) r_result[a][l] = cold_init(r_page[a], l);
+        break;
+      end
+    end
+
     drive_cache();
     drive_migration();
   endtask
@@ -501,6 +580,14 @@ module bic_hazard_tb;
       end else begin
         mc_rsp.status = (page_kind[page] == KIND_BAD) ? MC_BAD : MC_HIT;
         mc_rsp.entry  = page_entry(page);
+        if (mc_rsp.status == MC_HIT && cr.req.count) begin
+          if (cr.req.op inside {OP_HOST_READ, OP_HOST_WRITE}) begin
+            r_counted[tag_req[cr.tag]]++;
+            counted_hits++;
+          end else begin
+            fail("migration op counted as a host access");
+          end
+        end
         case (cr.req.op)
           OP_MIG_PIN: begin
             mc_rsp.pinned = 1'b1;
@@ -609,9 +696,11 @@ module bic_hazard_tb;
       r_tag[a] = int'(iq.tag);
       tag_req[iq.tag] = a;
       tag_busy[iq.tag] = 1'b1;
+      r_counted[a] = 0;
       r_expect_err[a] = cfg.fatal ||
           (page_kind.exists(r_page[a]) &&
-           (page_kind[r_page[a]] == KIND_COLD || page_kind[r_page[a]] == KIND_BAD));
+           ((page_kind[r_page[a]] == KIND_COLD && (r_write[a] || page_corrupt[r_page[a]])) ||
+            page_kind[r_page[a]] == KIND_BAD));
       for (int l = r_lo[a]; l <= r_hi[a]; l++) begin
         if (r_write[a]) begin
           if (!r_expect_err[a]) ref_mem[longint'(r_page[a])*LINES+l] = a + 1;
@@ -629,6 +718,7 @@ module bic_hazard_tb;
       cr.cyc   = cyc;
       cr.req   = mc_req;
       cr.entry = mc_req_entry;
+      cr.tag   = int'(u_dut.s1_r.tag);
       cache_q.push_back(cr);
     end
 
@@ -656,6 +746,32 @@ module bic_hazard_tb;
       complete(a, int'(cpl_resp));
     end
     if (rd_valid && rd_info.last) complete(tag_req[rd_info.ctx[TAG_W-1:0]], 0);
+
+    // cold reads
+    if (cold_valid) begin
+      cold_op_t op;
+      int a;
+      a = tag_req[{1'b0, cold_tag}];
+      check_issue(a);
+      if (r_write[a] || page_kind[r_page[a]] != KIND_COLD) fail("cold read of a page that is not cold");
+      if (int'(cold_line_lo) != r_lo[a] || int'(cold_line_hi) != r_hi[a])
+        fail($sformatf("cold read %0d with the wrong line range", a));
+      if (int'(cold_loc) != page_loc[r_page[a]] * UNITS_PER_FRAME)
+        fail($sformatf("cold read %0d at the wrong extent", a));
+      for (int b = 0; b < BLOCKS_PER_PAGE; b++) begin
+        if (int'(cold_len[b]) != cold_block_len(r_page[a], b))
+          fail($sformatf("cold read %0d with the wrong length of block %0d", a, b));
+      end
+      foreach (cold_q[i]) if (cold_q[i].acc == a) fail("cold read dispatched twice");
+      op.acc = a;
+      op.at  = cyc + rand_range(cold_lat_min, cold_lat_max);
+      cold_q.push_back(op);
+    end
+    if (cold_done_valid) begin
+      complete(tag_req[{1'b0, cold_done_tag}],
+               cold_done_err ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_OKAY));
+    end
+    if (hot_valid) hot_hints++;
     if (wr_rsp_valid) complete(tag_req[wr_rsp.ctx[TAG_W-1:0]], 0);
 
     if (u_dut.backlog_any) backlog_cycles++;
@@ -714,6 +830,9 @@ module bic_hazard_tb;
     r_mem_out[a] = 1'b0;
     r_resp[a] = resp;
     tag_busy[r_tag[a]] = 1'b0;
+    if (r_counted[a] > 1) fail($sformatf("request %0d counted %0d times", a, r_counted[a]));
+    if (resp == int'(AXI_RESP_OKAY) && !cfg.fatal && r_counted[a] != 1)
+      fail($sformatf("request %0d answered without being counted", a));
     tag_free_cyc[r_tag[a]] = cyc + rand_range(1, 4);
     if (r_expect_err[a]) begin
       if (resp != int'(AXI_RESP_SLVERR)) fail($sformatf("request %0d expected SLVERR", a));
@@ -745,6 +864,7 @@ module bic_hazard_tb;
       if (!mg_host_slot_ok || s != int'(mg_host_slot)) fail("claim of a slot not offered");
       if (!mc_s3_pin) fail("claim without a stage 3 pin");
       if (mg_claim_kind != MIG_KIND_ZFILL) fail("claim of the wrong kind");
+      if (int'(mg_claim_block) != r_lo[tag_req[u_dut.s3_r.tag]] / 16) fail("claim of the wrong block");
       for (int t = 0; t < SLOTS; t++) begin
         if (slot_state[t] != SLOT_FREE && slot_page[t] == p) fail("second slot for one page");
       end
@@ -884,6 +1004,8 @@ module bic_hazard_tb;
   endfunction
 
   task automatic finish_test(string name);
+    if (hot_hints != counted_hits)
+      fail($sformatf("%0d hotness hints for %0d counted hits", hot_hints, counted_hits));
     if (test_errors == 0) begin
       passed++;
       $display("PASS %s (%0d requests, %0d cycles)", name, req_count, cyc);
@@ -1000,7 +1122,7 @@ module bic_hazard_tb;
     add_req(1'b0, 21, 0, 0);
     run("cold", 2000, 1'b0);
     if (stat_count[STAT_RD_COLD] != 1 || stat_count[STAT_WR_COLD] != 1) fail("cold statistics");
-    if (!err_count.exists(ERR_META) || err_count[ERR_META] != 3) fail("metadata errors not logged");
+    if (!err_count.exists(ERR_META) || err_count[ERR_META] != 2) fail("metadata errors not logged");
     finish_test("cold");
 
     reset_env();
@@ -1012,6 +1134,57 @@ module bic_hazard_tb;
     if (!err_count.exists(ERR_FATAL_STATE) || err_count[ERR_FATAL_STATE] != 2)
       fail("fatal state refusals not logged");
     finish_test("fatal");
+  endtask
+
+  // cold reads of good and corrupt pages mixed with writes, which wait for the reads
+  task automatic test_cold_reads();
+    reset_env();
+    mem_lat_min = 2;
+    mem_lat_max = 20;
+    cold_lat_min = 5;
+    cold_lat_max = 120;
+    ready_pct = 80;
+    add_page(50, KIND_COLD, 1'b1);
+    add_page(51, KIND_COLD, 1'b1);
+    add_page(52, KIND_HOT, 1'b1);
+    add_page(53, KIND_COLD, 1'b0);
+    page_corrupt[51] = 1'b1;
+    for (int i = 0; i < 400; i++) begin
+      int pick;
+      int lo;
+      int hi;
+      pick = int'($urandom % 8);
+      lo   = rand_range(0, 60);
+      hi   = lo + ((($urandom % 3) == 0) ? rand_range(1, 63 - lo < 20 ? 63 - lo : 20) : 0);
+      if (hi > 63) hi = 63;
+      if (pick < 3) add_req(($urandom % 10) == 0, 50, lo, hi);
+      else if (pick == 3) add_req(($urandom % 10) == 0, 51, lo, hi);
+      else if (pick == 4) add_req(1'b0, 53, lo, hi);
+      else add_req(($urandom % 2) == 1, 52, lo, hi);
+    end
+    run("cold_reads", 40000, 1'b0);
+    for (int a = 0; a < req_count; a++) begin
+      string key;
+      err_cause_e cause;
+      cause = ERR_NONE;
+      if (page_kind[r_page[a]] == KIND_COLD && r_write[a]) cause = ERR_META;
+      else if (r_page[a] == 51) cause = ERR_STREAM;
+      if (cause != ERR_NONE) begin
+        key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
+                        r_tag[a]);
+        if (!err_want.exists(key)) err_want[key] = 0;
+        err_want[key]++;
+      end
+    end
+    foreach (err_want[k]) begin
+      if (!err_seen.exists(k) || err_seen[k] != err_want[k])
+        fail($sformatf("error record %s seen %0d times, expected %0d", k,
+                       err_seen.exists(k) ? err_seen[k] : 0, err_want[k]));
+    end
+    foreach (err_seen[k]) begin
+      if (!err_want.exists(k)) fail($sformatf("unexpected error record %s", k));
+    end
+    finish_test("cold_reads");
   endtask
 
   // a write parked on a long zero-page fill while more than half the sequence space of
@@ -1154,6 +1327,7 @@ module bic_hazard_tb;
     test_abort();
     test_fill_error();
     test_cold_and_fatal();
+    test_cold_reads();
     test_seq_wrap(120);
     test_seq_wrap(200);
     test_host_mem_errors();
