@@ -17,8 +17,8 @@ DESIGN_F ?= rtl/bic.f
 
 TB_SRC := dv/tb/bic_tb.vlt dv/tb/bic_tb_if.sv dv/tb/bic_tb_pkg.sv dv/tb/bic_tb_top.sv
 TB_DEPS := $(wildcard tb/*.sv tb/*.svh tb/*.vlt)
-MODEL_SRC := $(wildcard model/*.c)
-MODEL_OBJ := $(patsubst model/%.c,$(BUILD)/model/%.o,$(MODEL_SRC))
+MODEL_SRC := $(wildcard model/*.c) tests/cases/corpus_gen.c
+MODEL_OBJ := $(patsubst %.c,$(BUILD)/model/%.o,$(notdir $(MODEL_SRC)))
 SVDPI_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 VFLAGS := --binary --timing --assert -j 4 \
@@ -41,9 +41,15 @@ all: build
 
 build: $(SIM)
 
-$(BUILD)/model/%.o: model/%.c $(wildcard model/*.h)
+MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -fPIC -I$(SVDPI_DIR) -Itests/cases
+
+$(BUILD)/model/%.o: model/%.c $(wildcard model/*.h) tests/cases/corpus_gen.h
 	@mkdir -p $(dir $@)
-	$(CC) -O2 -std=c11 -Wall -Wextra -fPIC -I$(SVDPI_DIR) -c $< -o $@
+	$(CC) $(MODEL_CFLAGS) -c $< -o $@
+
+$(BUILD)/model/corpus_gen.o: tests/cases/corpus_gen.c tests/cases/corpus_gen.h
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -c $< -o $@
 
 $(MODEL_LIB): $(MODEL_OBJ)
 	rm -f $@
@@ -58,7 +64,7 @@ FORCE:
 
 $(SIM): $(BUILD)/design_list.txt $(MODEL_LIB) $(TB_DEPS) $(shell grep -E '\.s?vh?$$' ../$(DESIGN_F) 2>/dev/null | sed 's|^|../|') ../$(DESIGN_F)
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(DESIGN_F) $(TB_SRC) -LDFLAGS $(MODEL_LIB) > $(BUILD)/build.log 2>&1 || \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(DESIGN_F) $(TB_SRC) -LDFLAGS "$(MODEL_LIB) -llz4 -lm" > $(BUILD)/build.log 2>&1 || \
 		{ rm -f $(SIM); tail -40 $(BUILD)/build.log; exit 1; }
 
 $(LOGS)/%.log: | $(SIM)

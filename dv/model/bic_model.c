@@ -3,6 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "bic_cold.h"
 #include "bic_dram.h"
 #include "bic_line_map.h"
 #include "svdpi.h"
@@ -10,7 +11,7 @@
 enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
 
 /* flags returned beside the response at acceptance */
-enum { ACCEPT_REJECTED = 0x10, ACCEPT_ALLOC_FAIL = 0x20 };
+enum { ACCEPT_REJECTED = 0x10, ACCEPT_ALLOC_FAIL = 0x20, ACCEPT_STREAM = 0x40 };
 enum { TIER_ZERO = 0, TIER_HOT = 1, TIER_COLD = 2, TIER_INVALID = 3 };
 enum { POOLS = 6 };
 
@@ -31,9 +32,12 @@ static struct {
   uint32_t meta_base;
   uint32_t frame_reserve;
   uint64_t hot_pages;
+  uint64_t cold_pages;
   int enable;
   int fatal;
   uint8_t *tier;
+  uint8_t *corrupt;
+  uint8_t *preloaded[POOLS];
   line_map_t lines;
   pool_t pool[POOLS];
 } model;
@@ -63,9 +67,36 @@ void bm_init(void) {
   line_map_clear(&model.lines);
   free(model.tier);
   model.tier = calloc(model.host_pages ? model.host_pages : 1, 1);
+  free(model.corrupt);
+  model.corrupt = calloc(model.host_pages ? model.host_pages : 1, 1);
+  for (int c = 0; c < POOLS; c++) {
+    free(model.preloaded[c]);
+    model.preloaded[c] = calloc(model.pool[c].count ? model.pool[c].count : 1, 1);
+  }
   model.hot_pages = 0;
+  model.cold_pages = 0;
   model.fatal = 0;
 }
+
+/* a cold page written into DRAM by the testbench, with the image of the last cold_pack call */
+void bm_load_cold(uint64_t page, int cls, uint32_t loc) {
+  const uint8_t *image = cold_image();
+  pool_t *p = &model.pool[cls + 1];
+  if (model.tier[page] == TIER_HOT) model.hot_pages--;
+  if (model.tier[page] != TIER_COLD) model.cold_pages++;
+  model.tier[page] = TIER_COLD;
+  model.corrupt[page] = (uint8_t)cold_corrupt_mask();
+  for (int l = 0; l < 64; l++) {
+    line_entry_t *entry = line_map_insert(&model.lines, (page << 6) + (uint64_t)l);
+    memcpy(entry->data, &image[l * LINE_BYTES], LINE_BYTES);
+    entry->known = 1;
+  }
+  if (loc >= p->base && loc - p->base < p->count * pool_units[cls + 1])
+    model.preloaded[cls + 1][(loc - p->base) / pool_units[cls + 1]] = 1;
+}
+
+int bm_page_tier(uint64_t page) { return page < model.host_pages ? model.tier[page] : -1; }
+int bm_page_corrupt(uint64_t page) { return page < model.host_pages ? model.corrupt[page] : 0; }
 
 void bm_set_enable(int enable) { model.enable = enable; }
 void bm_set_fatal(int fatal) { model.fatal = fatal; }
@@ -89,9 +120,23 @@ static int reject(uint64_t addr, int size, int burst, int len) {
   return RESP_OKAY;
 }
 
+/* blocks of the page that a burst's line range covers */
+static int blocks_covered(uint64_t addr, int burst, int len) {
+  unsigned line = (unsigned)(addr >> 6) & 63;
+  unsigned beats = (unsigned)len + 1;
+  unsigned low = burst == 2 ? line / beats * beats : line;
+  unsigned high = low + beats - 1;
+  int mask = 0;
+  for (unsigned b = low / 16; b <= high / 16 && b < 4; b++) mask |= 1 << b;
+  return mask;
+}
+
 int bm_read_accept(uint64_t addr, int size, int burst, int len) {
   int resp = reject(addr, size, burst, len);
-  return resp == RESP_OKAY ? resp : resp | ACCEPT_REJECTED;
+  if (resp != RESP_OKAY) return resp | ACCEPT_REJECTED;
+  uint64_t page = addr >> 12;
+  if (model.tier[page] == TIER_COLD && (model.corrupt[page] & blocks_covered(addr, burst, len))) return RESP_SLVERR;
+  return RESP_OKAY;
 }
 
 int bm_write_accept(uint64_t addr, int size, int burst, int len) {
@@ -104,6 +149,13 @@ int bm_write_accept(uint64_t addr, int size, int burst, int len) {
     }
     model.tier[page] = TIER_HOT;
     model.hot_pages++;
+  } else if (model.tier[page] == TIER_COLD) {
+    /* a promotion decodes all four blocks and may use the frame reserve */
+    if (model.corrupt[page]) return RESP_SLVERR | ACCEPT_STREAM;
+    if (model.hot_pages >= model.pool[0].count) return RESP_SLVERR | ACCEPT_ALLOC_FAIL;
+    model.tier[page] = TIER_HOT;
+    model.hot_pages++;
+    model.cold_pages--;
   }
   return RESP_OKAY;
 }
@@ -278,8 +330,29 @@ int bm_check_dram(int strict_tier) {
       }
     } else if (e.tier == TIER_COLD) {
       uint32_t item = (e.loc - model.pool[e.cls + 1].base) / pool_units[e.cls + 1];
+      uint8_t image[4096];
       pages_cold++;
-      claim(owner[e.cls + 1], item, 1, &errors, e.cls + 1);
+      if (!claim(owner[e.cls + 1], item, 1, &errors, e.cls + 1)) continue;
+      if (model.corrupt[page]) continue;
+      int failed = cold_decode_extent((uint64_t)e.loc * 512, e.len, image);
+      if (failed) {
+        report(&errors, "page %llu extent of class %u at %07x: blocks %x do not decode", (unsigned long long)page,
+               e.cls, e.loc, failed);
+        continue;
+      }
+      for (int l = 0; l < 64; l++) {
+        line_entry_t *m = line_map_find(&model.lines, (page << 6) + l);
+        if (m && !m->known) continue;
+        for (int b = 0; b < LINE_BYTES; b++) {
+          uint8_t expect = m ? m->data[b] : 0;
+          if (image[l * LINE_BYTES + b] != expect) {
+            report(&errors, "page %llu line %d byte %d of its extent decodes to %02x, expected %02x",
+                   (unsigned long long)page, l, b, image[l * LINE_BYTES + b], expect);
+            l = 64;
+            break;
+          }
+        }
+      }
     }
   }
 
@@ -296,10 +369,15 @@ int bm_check_dram(int strict_tier) {
         continue;
       }
       uint32_t item = (pointer - p->base) / pool_units[c];
-      if (item >= p->bump) report(&errors, "pool %d stack entry %u holds never-allocated item %u", c, i, item);
+      if (item >= p->bump && !model.preloaded[c][item])
+        report(&errors, "pool %d stack entry %u holds never-allocated item %u", c, i, item);
       claim(owner[c], item, 2, &errors, c);
     }
-    for (uint32_t item = p->bump; item < p->count; item++) claim(owner[c], item, 3, &errors, c);
+    /* extents preloaded by the testbench sit above the bump index and belong to their page or the stack */
+    for (uint32_t item = p->bump; item < p->count; item++)
+      if (!model.preloaded[c][item]) claim(owner[c], item, 3, &errors, c);
+    for (uint32_t item = 0; item < p->bump && item < p->count; item++)
+      if (model.preloaded[c][item]) report(&errors, "pool %d bump index %u passed preloaded item %u", c, p->bump, item);
     for (uint32_t item = 0; item < p->count; item++)
       if (!owner[c][item]) report(&errors, "pool %d item %u owned by nothing (leaked)", c, item);
     free(owner[c]);
@@ -308,7 +386,9 @@ int bm_check_dram(int strict_tier) {
   if (strict_tier && pages_hot != model.hot_pages)
     report(&errors, "%llu hot pages in DRAM, model has %llu", (unsigned long long)pages_hot,
            (unsigned long long)model.hot_pages);
-  if (strict_tier && pages_cold) report(&errors, "%llu cold pages with demotion off", (unsigned long long)pages_cold);
+  if (strict_tier && pages_cold != model.cold_pages)
+    report(&errors, "%llu cold pages in DRAM, model has %llu", (unsigned long long)pages_cold,
+           (unsigned long long)model.cold_pages);
   if (strict_tier && model.pool[0].free_count != model.pool[0].count - model.hot_pages)
     report(&errors, "frame free count %u, model expects %llu", model.pool[0].free_count,
            (unsigned long long)(model.pool[0].count - model.hot_pages));

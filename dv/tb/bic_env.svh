@@ -1,3 +1,40 @@
+// cold pages written into DRAM by the testbench, packed with liblz4
+import "DPI-C" function int cold_pack_corpus(int kind, int unsigned seed);
+import "DPI-C" function int cold_pack_blocks(int kind0, int kind1, int kind2, int kind3, int unsigned seed);
+import "DPI-C" function int cold_pack_match4(int unsigned seed, int block);
+import "DPI-C" function void cold_set_line(int line, input bit [511:0] data);
+import "DPI-C" function int cold_pack_image();
+import "DPI-C" function void cold_image_line(int line, output bit [511:0] data);
+import "DPI-C" function longint unsigned cold_stored_line(int index, output bit [511:0] data);
+import "DPI-C" function int cold_stored_bytes();
+import "DPI-C" function int cold_length(int block);
+import "DPI-C" function int cold_class();
+import "DPI-C" function int cold_corrupt(int block, int kind, int unsigned seed);
+import "DPI-C" function int cold_corrupt_mask();
+import "DPI-C" function void bm_load_cold(longint unsigned page, int cls, int unsigned loc);
+import "DPI-C" function int bm_page_tier(longint unsigned page);
+import "DPI-C" function int bm_page_corrupt(longint unsigned page);
+
+localparam int CORPUS_ZERO = 0;
+localparam int CORPUS_SPARSE = 1;
+localparam int CORPUS_TEXT = 2;
+localparam int CORPUS_POINTER = 3;
+localparam int CORPUS_FLOAT = 4;
+localparam int CORPUS_RANDOM = 5;
+
+// stream corruptions made by cold_corrupt
+localparam int CORRUPT_OFFSET = 1;
+localparam int CORRUPT_MATCH_PAST_END = 2;
+localparam int CORRUPT_LITERAL_PAST_END = 3;
+localparam int CORRUPT_PAST_INPUT = 4;
+localparam int CORRUPT_SHORT = 5;
+localparam int CORRUPT_ENDS_WITH_MATCH = 6;
+
+localparam int TIER_ZERO = 0;
+localparam int TIER_HOT = 1;
+localparam int TIER_COLD = 2;
+localparam int CLASS_BYTES[5] = '{512, 1024, 1536, 2048, 3072};
+
 class bic_layout;
   int unsigned host_pages = 8192;
   int unsigned dram_pages;
@@ -37,6 +74,14 @@ class bic_layout;
     dram_pages = (cursor + 7) / 8 + 16;
     if (dram_pages < 256) dram_pages = 256;
   endfunction
+
+  // Free frames never rise above the low watermark, so the policy promotes nothing, and no 3 KB extent is above
+  // its watermark, so nothing is demoted. Tiers then change only through host writes.
+  function automatic void hold_tiers();
+    frame_low_wm = pool_count[0];
+    frame_high_wm = pool_count[0];
+    ext_low_wm = 32'h0fff_ffff;
+  endfunction
 endclass
 
 class bic_env;
@@ -58,6 +103,12 @@ class bic_env;
 
   // metadata entries that a test wrote into DRAM on purpose, returned to zero before the image check
   longint unsigned planted_pages[$];
+
+  // preloaded cold pages take their extents from the top of each class pool, counting down, so the allocator's
+  // bump index stays below them as long as the pool has room
+  int unsigned cold_next[POOLS];
+  int unsigned cold_loc[longint unsigned];
+  int cold_class_of[longint unsigned];
 
   function new(virtual bic_host_if host_vif, virtual bic_mem_if mem_vif, virtual bic_apb_if apb_vif);
     this.host_vif = host_vif;
@@ -220,6 +271,9 @@ class bic_env;
     wait_status(ST_IDLE, 1);
     command(CMD_INIT, completed);
     bm_init();
+    for (int c = 0; c < POOLS; c++) cold_next[c] = layout.pool_count[c];
+    cold_loc.delete();
+    cold_class_of.delete();
     apb.read(REG_STATUS, status);
     initialized = status[ST_INITIALIZED];
     if (status[ST_INIT_BUSY] || !status[ST_INITIALIZED] || status[ST_INIT_CFG_ERR] || status[ST_INIT_MEM_ERR] ||
@@ -275,6 +329,80 @@ class bic_env;
     data[8*offset+:128] = entry;
     dram_write_line(addr & ~64'h3f, data, 64'hffff << offset);
   endfunction
+
+  // Writes the page of the last cold_pack call into DRAM as a cold page of the given host page, with its metadata
+  // entry, and gives the model its data. Returns the class, or -1 when the page needs more than 3 KB and stays
+  // as it was. Must run after INIT and before the page is first accessed.
+  function automatic int place_cold(longint unsigned page);
+    int cls = cold_class();
+    int c;
+    int unsigned loc;
+    int unsigned stored = cold_stored_bytes();
+    bit [127:0] entry = '0;
+    line_t data;
+    longint unsigned strobe;
+    if (cls < 0) return -1;
+    c = cls + 1;
+    if (cold_next[c] == 0) begin
+      tb_error($sformatf("testbench: no extent of class %0d left for preloading page %0d", cls, page));
+      return -1;
+    end
+    cold_next[c]--;
+    loc = layout.pool_base[c] + cold_next[c] * POOL_UNITS[c];
+    for (int unsigned i = 0; i * 64 < stored; i++) begin
+      strobe = cold_stored_line(i, data);
+      dram_write_line(longint'(loc) * 512 + 64 * i, data, strobe);
+    end
+    entry[1:0] = 2'(TIER_COLD);
+    entry[6:4] = 3'(cls);
+    entry[34:8] = 27'(loc);
+    for (int k = 0; k < 4; k++) entry[40+11*k+:11] = 11'(cold_length(k));
+    write_entry(page, entry);
+    bm_load_cold(page, cls, loc);
+    cold_loc[page] = loc;
+    cold_class_of[page] = cls;
+    return cls;
+  endfunction
+
+  function automatic int preload_corpus(longint unsigned page, int kind, int unsigned seed);
+    void'(cold_pack_corpus(kind, seed));
+    return place_cold(page);
+  endfunction
+
+  // DRAM byte address and stored length of one block of a preloaded page
+  function automatic longint unsigned block_addr(longint unsigned page, int block, output int unsigned length);
+    longint unsigned addr = longint'(cold_loc[page]) * 512;
+    bit [127:0] entry = read_entry(page);
+    for (int k = 0; k < block; k++) addr += entry[40+11*k+:11];
+    length = entry[40+11*block+:11];
+    return addr;
+  endfunction
+
+  function automatic bit [127:0] read_entry(longint unsigned page);
+    longint unsigned addr = longint'(layout.meta_base) * 512 + 16 * page;
+    line_t data;
+    dram_read_line(addr & ~64'h3f, data);
+    return data[8*(addr&63)+:128];
+  endfunction
+
+  // writes the image of the last cold_pack call to a page through the host port, as one 64-beat burst
+  task automatic write_image(longint unsigned page, int unsigned id = 0);
+    host_txn txn = new();
+    txn.write = 1;
+    txn.id = id;
+    txn.addr = 38'(page * 4096);
+    txn.len = 63;
+    for (int l = 0; l < 64; l++) begin
+      line_t data;
+      cold_image_line(l, data);
+      txn.data.push_back(data);
+      txn.strobe.push_back('1);
+    end
+    host.submit(txn);
+    while (!txn.done && !txn.dropped && !stop_requested) @(posedge host_vif.clk);
+    if (txn.resp_seen.size() == 0 || txn.resp_seen[0] != RESP_OKAY)
+      tb_error($sformatf("image write to page %0d failed", page));
+  endtask
 
   // asserts reset for some cycles, starting at a negedge
   task automatic pulse_reset(int unsigned cycles);

@@ -30,6 +30,7 @@ class host_txn;
   bit [1:0] expect_resp;
   bit rejected;
   bit alloc_fail;
+  bit stream_fail;
   line_t expect_data[$];
   bit expect_known[$];
 
@@ -238,6 +239,7 @@ class host_agent;
     txn.expect_resp = code[1:0];
     txn.rejected = code[4];
     txn.alloc_fail = code[5];
+    txn.stream_fail = code[6];
     if (txn.expect_resp == RESP_OKAY)
       for (int i = 0; i <= txn.len; i++) bm_write_line(txn.beat_addr(i), txn.data[i], txn.strobe[i]);
     writes_accepted++;

@@ -85,6 +85,8 @@ class mem_agent;
   longint w_beats;
   longint watch_reads;
   longint watch_writes;
+  longint watch_r_beats;
+  longint watch_last_r_cycle;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
   int unsigned read_errors_sent;
@@ -160,6 +162,8 @@ class mem_agent;
     watch = new(low, low + bytes, "watch");
     watch_reads = 0;
     watch_writes = 0;
+    watch_r_beats = 0;
+    watch_last_r_cycle = -1;
   endfunction
 
   function automatic void clear_errors();
@@ -313,7 +317,12 @@ class mem_agent;
     end
 
     if (vif.rvalid && vif.rready) begin
+      longint unsigned beat_addr = longint'(read_active.addr) + 64 * read_active.beat;
       r_beats++;
+      if (watch != null && beat_addr + 64 > watch.low && beat_addr < watch.high) begin
+        watch_r_beats++;
+        watch_last_r_cycle = cycle;
+      end
       if (vif.rresp != RESP_OKAY) begin
         failed_read_burst.push_back(longint'(read_active.addr));
         failed_read_beat.push_back(longint'(read_active.addr) + 64 * read_active.beat);

@@ -104,6 +104,35 @@ void corpus_page(int kind, unsigned seed, unsigned char *page) {
   }
 }
 
+/* one block of 4-byte matches without literals, between the shortest lead and the tail that the format needs */
+int corpus_match4_stream(unsigned seed, unsigned char *stream) {
+  uint32_t state = seed * 2246822519u + 777u;
+  int lead = 4;
+  int tail = 12;
+  int matches = (CORPUS_BLOCK_BYTES - lead - tail) / 4;
+  int at = 0;
+  int pos = 0;
+  int i;
+  if (state == 0) state = 1;
+
+  for (i = 0; i < matches; i++) {
+    int literals = i == 0 ? lead : 0;
+    int b;
+    unsigned offset;
+    stream[at++] = (unsigned char)(literals << 4);
+    for (b = 0; b < literals; b++) stream[at++] = (unsigned char)next_random(&state);
+    pos += literals;
+    offset = 1 + next_random(&state) % (unsigned)pos;
+    stream[at++] = (unsigned char)(offset & 0xff);
+    stream[at++] = (unsigned char)(offset >> 8);
+    pos += 4;
+  }
+
+  stream[at++] = (unsigned char)(tail << 4);
+  for (i = 0; i < tail; i++) stream[at++] = (unsigned char)next_random(&state);
+  return at;
+}
+
 #ifdef CORPUS_GEN_MAIN
 #include <stdio.h>
 #include <stdlib.h>

@@ -2,6 +2,7 @@
 #define CORPUS_GEN_H
 
 #define CORPUS_PAGE_BYTES 4096
+#define CORPUS_BLOCK_BYTES 1024
 
 enum corpus_kind {
   CORPUS_ZERO,
@@ -19,6 +20,7 @@ extern "C" {
 
 const char *corpus_name(int kind);
 void corpus_page(int kind, unsigned seed, unsigned char *page);
+int corpus_match4_stream(unsigned seed, unsigned char *stream);
 
 #ifdef __cplusplus
 }
