@@ -22,6 +22,27 @@ outstanding ID. After each test the block is quiesced and flushed, and the model
 the DRAM image: metadata entries, frame contents and the ownership of every frame and
 extent by exactly one page or one free list.
 
+Cold pages are written into DRAM by the testbench after INIT, because no demotion is
+needed to make them. Each 1 KB block of a page image is compressed with liblz4 at its
+default level and stored raw when its LZ4 form is 1,024 bytes or more. The blocks are packed
+in order into the smallest extent class that holds them, and the page's metadata entry is
+written with tier 2, the class, ``LOC`` and the four lengths. The extents are taken from the
+top of each class pool downwards, and every test gives the pools enough items that the
+allocator's bump index stays below them. The image check counts a preloaded extent as owned
+by its page or by the free stack, and decodes the extent of every cold page with liblz4
+against the model. A corrupted page has one block whose liblz4 stream is edited so that it
+fails validation, and liblz4 confirms that it rejects the edited stream. The model answers
+every read that covers such a block with SLVERR and zero data, and every write to the page
+with SLVERR, because its promotion aborts.
+
+Cold-page tests hold free frames at or below the low watermark and set ``EXT_LOW_WM`` to its
+maximum, so the policy neither promotes nor demotes and tiers change only through host
+writes. The page corpora (zero, sparse, text, pointer tables, float arrays and random data)
+come from the corpus generator in ``dv/tests/cases``. Float arrays and random data do not
+compress, so their cold pages hold two raw blocks of the corpus beside a zero and a sparse
+block, once in the low half of the page and once in the high half, which places raw blocks
+at unaligned extent offsets. Whole pages of these two corpora stay hot.
+
 Top-level tests
 ---------------
 
@@ -55,6 +76,106 @@ Top-level tests
      - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``
    * - demotion race
      - ``demote_write_race`` (passes without checking anything until demotion exists)
+
+Cold reads and promotion
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run in the suite and are listed as known issues until the cold read path and
+promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (cause
+``META``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is checked
+     - Review findings
+   * - ``cold_read_corpus`` (two seeds)
+     - every line of two pages of each corpus, as INCR of 1, 4, 16 and 64 beats and WRAP of
+       2 to 16, with R backpressure, memory reordering and interleaving; the count of cold
+       reads (statistics counter 2)
+     - B3
+   * - ``cold_hot_same_id``
+     - a 16-beat cold read followed on one ID by hot, zero and cold reads, accepted back to
+       back, answered in acceptance order; random same-ID mixes on one and two IDs
+     - 
+   * - ``cold_stream_error`` (two seeds)
+     - each corruption (offset before the block start, match past 1,024 output bytes,
+       literal run past 1,024 output bytes, literal run past the input, output short of
+       1,024 bytes, block ending with a match) read as one line, a WRAP of 8 and the whole
+       page: SLVERR and zero data on every beat, one error record with cause ``STREAM``, the
+       address of the first line and the ID, ``IRQ_STATUS.DECODE``, counter 19 up by one,
+       the other blocks of the page still decode, and hot and cold traffic on other IDs
+       keeps moving
+     - S3
+   * - ``cold_random`` (three seeds)
+     - random reads of hot, zero and cold pages with writes to the hot and zero pages
+     - 
+   * - ``cold_random_promote``
+     - as ``cold_random``, with writes to cold pages as well
+     - O1
+   * - ``cold_promote_write``
+     - a write to each corpus page with partial strobes (one line, a WRAP of 4, eight lines
+       across two blocks): OKAY, the page reads back merged, counter 10 counts every
+       promotion and one frame is taken per page
+     - 
+   * - ``cold_promote_reserve``
+     - 16 frames and a reserve of 4: zero-page fills stop at the reserve, four promotions
+       use it, and the next write gets SLVERR with cause ``ALLOC`` and
+       ``IRQ_STATUS.ALLOC_FAIL`` while its page stays cold and readable
+     - L1
+   * - ``cold_promote_two_writes``
+     - two writes to one cold page accepted one cycle apart on one and on two IDs: both
+       OKAY, one frame taken, the extent freed once
+     - O1, S2
+   * - ``cold_promote_corrupt``
+     - a write to a good block of each corrupted page: SLVERR, two records with cause
+       ``STREAM`` (the migration's with the page address, the write's with its address and
+       ID), counter 13 up by one, the frame returned, no extent read after the B, later
+       reads of the broken block still SLVERR, later writes answered again
+     - L2
+   * - ``cold_promote_read``
+     - reads of the written line before and after a write to a cold page and of other
+       lines while the promotion copies, with the frame writes held back 300 cycles
+     - 
+   * - ``cold_promote_cap``
+     - write-triggered promotions with reads beside them under a cap of zero, of one beat
+       per 1,000 cycles and unlimited
+     - O4, L3
+   * - ``cold_reset`` (two seeds)
+     - reset with cold reads in flight, a read and a write in the first cycle after reset
+       (SLVERR, cause ``DISABLED``), then INIT and cold traffic
+     - 
+
+Cold-read targets
+~~~~~~~~~~~~~~~~~
+
+The first data of a 64-byte cold read is counted from the AR handshake to the first R beat,
+after an earlier read of the page has filled its metadata entry. Each corpus is measured at
+lines 0, 15, 16, 31, 47 and 63, and the worst figure is printed against the target of 160
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is measured
+     - Review findings
+   * - ``cold_latency``
+     - first data per corpus, and of a hand-made block of 113 sequences of 4 literals and a
+       5-byte match at its first and last line in each block position; the decode and
+       return rate of whole-block reads per corpus, from the last memory beat of the
+       block's fetch to the first R beat, printed and not judged
+     - O5, B1, B3, S6
+   * - ``cold_latency_promote``
+     - first data per corpus while a write-triggered promotion of a text page decodes
+     - O4, B1
+   * - ``cold_latency_match4``
+     - first data of a block of 4-byte matches without literals, at its first and last
+       line in each block position
+     - B1
 
 Unit tests
 ----------
@@ -97,23 +218,9 @@ specification, and each becomes a top-level test when its part is connected.
    * - a write issued just before a demotion is admitted (second review, case 1)
      - hold the write's B, admit the demotion, read the line back: the data is the
        write's and the page does not become a zero page
-   * - a corrupt cold block read before validation ends (case 3)
-     - corrupt an early literal length so the first broken rule is near byte 1,024, read
-       line 2: SLVERR whatever the timing
    * - capped promotions and host cold reads (case 4)
      - cap one beat per 1,000 cycles with a policy promotion running, then a host cold
        read of another page: first data within the cold-read target
-   * - text-like block of 113 sequences (case 6)
-     - cold read of its last line on a metadata hit: first data within 160 cycles
-   * - cold reads of every line of every corpus page, with and without a promotion
-       decoding
-     - first data within 160 cycles, printed per corpus and line
-   * - same-ID reads split between hot and cold pages
-     - responses in acceptance order per ID
-   * - writes to a cold page, two of them one cycle apart
-     - one promotion, the extent freed once, both writes read back
-   * - a write to a page whose stream is corrupt
-     - SLVERR with cause ``STREAM``, never retried
    * - demotion of every corpus class and back, a write at each demotion phase, eviction
        pressure on pinned entries, the compressed tier full with demotions pending
      - data and ownership checks after FLUSH

@@ -90,15 +90,22 @@ int cold_pack_blocks(int kind0, int kind1, int kind2, int kind3, unsigned seed) 
   return pack_all();
 }
 
-/* a text page whose chosen block is the stream of 4-byte matches, decoded by liblz4 */
-int cold_pack_match4(unsigned seed, int block) {
+/* a text page whose chosen block is a hand-made stream of one shape, decoded by liblz4 */
+int cold_pack_shaped(unsigned seed, int block, int lead, int literals, int match, int count, int tail) {
   uint8_t stream[STREAM_MAX];
-  int size = corpus_match4_stream(seed, stream);
+  int size;
   int cls = cold_pack_corpus(CORPUS_TEXT, seed);
   if (cls < -1) return cls;
+  if (lead + (count - 1) * literals + count * match + tail != BLOCK ||
+      lead + count * (literals + 4) + tail + 8 > STREAM_MAX) {
+    printf("ERROR cold model: a stream of this shape does not make one block\n");
+    return -2;
+  }
+  size = corpus_shaped_stream(seed, lead, literals, match, count, tail, stream);
   block &= 3;
-  if (LZ4_decompress_safe((const char *)stream, (char *)&cold.image[block * BLOCK], size, BLOCK) != BLOCK) {
-    printf("ERROR cold model: liblz4 rejects the 4-byte match stream\n");
+  if (size >= BLOCK ||
+      LZ4_decompress_safe((const char *)stream, (char *)&cold.image[block * BLOCK], size, BLOCK) != BLOCK) {
+    printf("ERROR cold model: liblz4 rejects the shaped stream\n");
     return -2;
   }
   memcpy(cold.stream[block], stream, (size_t)size);

@@ -1,7 +1,15 @@
 // cold pages written into DRAM by the testbench, packed with liblz4
 import "DPI-C" function int cold_pack_corpus(int kind, int unsigned seed);
 import "DPI-C" function int cold_pack_blocks(int kind0, int kind1, int kind2, int kind3, int unsigned seed);
-import "DPI-C" function int cold_pack_match4(int unsigned seed, int block);
+import "DPI-C" function int cold_pack_shaped(
+  int unsigned seed,
+  int block,
+  int lead,
+  int literals,
+  int match,
+  int count,
+  int tail
+);
 import "DPI-C" function void cold_set_line(int line, input bit [511:0] data);
 import "DPI-C" function int cold_pack_image();
 import "DPI-C" function void cold_image_line(int line, output bit [511:0] data);

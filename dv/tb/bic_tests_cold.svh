@@ -691,7 +691,10 @@
       tb_note($sformatf("cold read first data, %s%s, line:cycles%s", corpus_label(kind), suffix, list));
       report_latency($sformatf("cold 64 B read first data, %s%s", corpus_label(kind), suffix), worst, failed);
     end
-    if (!with_promotion) decode_rate();
+    if (!with_promotion) begin
+      decode_rate();
+      shape_latency("113 sequences of 9 bytes", 200, 4, 4, 5, 113, 7);
+    end
     env.flush_and_check();
   endtask
 
@@ -729,29 +732,36 @@
     end
   endtask
 
-  // a block of 4-byte matches only, in each block position; the architecture expects about 170 cycles
-  task automatic cold_latency_match4();
+  // a hand-made block shape in each block position of a text page, read at its first and last line
+  task automatic shape_latency(string label, longint unsigned page_low, int lead, int literals, int match, int count,
+                               int tail);
     longint worst = 0;
     bit failed = 0;
     string list = "";
-    cold_start(1024, 64, 48);
     for (int block = 0; block < 4; block++) begin
-      if (cold_pack_match4(80 + block, block) < 0) tb_error("testbench: the 4-byte match page does not fit 3 KB");
-      add_cold(100 + block, "4-byte matches");
+      if (cold_pack_shaped(80 + block, block, lead, literals, match, count, tail) < 0)
+        tb_error($sformatf("testbench: the page of %s does not fit 3 KB", label));
+      add_cold(page_low + block, label);
     end
-    quiet_knobs();
     for (int block = 0; block < 4 && !stop_requested; block++)
       for (int k = 0; k < 2; k++) begin
         int unsigned line = 16 * block + (k ? 15 : 0);
         longint latency;
-        read_now(line_addr(100 + block, (line + 32) % 64));
+        read_now(line_addr(page_low + block, (line + 32) % 64));
         env.wait_cycles(20);
-        measure_read(100 + block, line, latency);
+        measure_read(page_low + block, line, latency);
         if (latency < 0) failed = 1;
         if (latency > worst) worst = latency;
         list = {list, $sformatf(" %0d:%0d", line, latency)};
       end
-    tb_note($sformatf("cold read first data, 4-byte matches, line:cycles%s", list));
-    report_latency("cold 64 B read first data, 4-byte matches", worst, failed);
+    tb_note($sformatf("cold read first data, %s, line:cycles%s", label, list));
+    report_latency($sformatf("cold 64 B read first data, %s", label), worst, failed);
+  endtask
+
+  // the architecture expects about 170 cycles for a block of 4-byte matches, so this figure may miss
+  task automatic cold_latency_match4();
+    cold_start(1024, 64, 48);
+    quiet_knobs();
+    shape_latency("4-byte matches", 100, 4, 0, 4, 252, 12);
     env.flush_and_check();
   endtask

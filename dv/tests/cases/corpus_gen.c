@@ -104,31 +104,33 @@ void corpus_page(int kind, unsigned seed, unsigned char *page) {
   }
 }
 
-/* one block of 4-byte matches without literals, between the shortest lead and the tail that the format needs */
-int corpus_match4_stream(unsigned seed, unsigned char *stream) {
+/* A hand-made LZ4 block of count sequences of the given literal and match lengths, the first with lead literals,
+   and tail literals at the end. Offsets are random over everything written so far. */
+int corpus_shaped_stream(unsigned seed, int lead, int literals, int match, int count, int tail,
+                         unsigned char *stream) {
   uint32_t state = seed * 2246822519u + 777u;
-  int lead = 4;
-  int tail = 12;
-  int matches = (CORPUS_BLOCK_BYTES - lead - tail) / 4;
   int at = 0;
   int pos = 0;
   int i;
+  int b;
   if (state == 0) state = 1;
 
-  for (i = 0; i < matches; i++) {
-    int literals = i == 0 ? lead : 0;
-    int b;
+  for (i = 0; i < count; i++) {
+    int run = i == 0 ? lead : literals;
     unsigned offset;
-    stream[at++] = (unsigned char)(literals << 4);
-    for (b = 0; b < literals; b++) stream[at++] = (unsigned char)next_random(&state);
-    pos += literals;
-    offset = 1 + next_random(&state) % (unsigned)pos;
+    stream[at++] = (unsigned char)((run < 15 ? run : 15) << 4 | (match - 4 < 15 ? match - 4 : 15));
+    if (run >= 15) stream[at++] = (unsigned char)(run - 15);
+    for (b = 0; b < run; b++) stream[at++] = (unsigned char)next_random(&state);
+    pos += run;
+    offset = 1 + next_random(&state) % (unsigned)(pos < 65535 ? pos : 65535);
     stream[at++] = (unsigned char)(offset & 0xff);
     stream[at++] = (unsigned char)(offset >> 8);
-    pos += 4;
+    if (match - 4 >= 15) stream[at++] = (unsigned char)(match - 19);
+    pos += match;
   }
 
-  stream[at++] = (unsigned char)(tail << 4);
+  stream[at++] = (unsigned char)((tail < 15 ? tail : 15) << 4);
+  if (tail >= 15) stream[at++] = (unsigned char)(tail - 15);
   for (i = 0; i < tail; i++) stream[at++] = (unsigned char)next_random(&state);
   return at;
 }

@@ -20,7 +20,8 @@ extern "C" {
 
 const char *corpus_name(int kind);
 void corpus_page(int kind, unsigned seed, unsigned char *page);
-int corpus_match4_stream(unsigned seed, unsigned char *stream);
+int corpus_shaped_stream(unsigned seed, int lead, int literals, int match, int count, int tail,
+                         unsigned char *stream);
 
 #ifdef __cplusplus
 }
