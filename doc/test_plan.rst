@@ -35,9 +35,10 @@ fails validation, and liblz4 confirms that it rejects the edited stream. The mod
 every read that covers such a block with SLVERR and zero data, and every write to the page
 with SLVERR, because its promotion aborts.
 
-Cold-page tests hold free frames at or below the low watermark and set ``EXT_LOW_WM`` to its
-maximum, so the policy neither promotes nor demotes and tiers change only through host
-writes. The page corpora (zero, sparse, text, pointer tables, float arrays and random data)
+Cold-page tests set ``EPOCH_LEN`` to one cycle, the promotion threshold to 63 and the low
+frame watermark to zero. Every count is then halved at least once between two accesses
+and stays near one, so none reaches the threshold, and no demotion starts. Tiers change
+only through host writes. The page corpora (zero, sparse, text, pointer tables, float arrays and random data)
 come from the corpus generator in ``dv/tests/cases``. Float arrays and random data do not
 compress, so their cold pages hold two raw blocks of the corpus beside a zero and a sparse
 block, once in the low half of the page and once in the high half, which places raw blocks

@@ -83,12 +83,16 @@ class bic_layout;
     if (dram_pages < 256) dram_pages = 256;
   endfunction
 
-  // Free frames never rise above the low watermark, so the policy promotes nothing, and no 3 KB extent is above
-  // its watermark, so nothing is demoted. Tiers then change only through host writes.
+  // A hotness epoch of one cycle halves every count at least once between two accesses, so no count climbs to a
+  // promotion threshold of 63, and free frames never fall below a low watermark of zero, so nothing is demoted and the
+  // demotion scanner stays idle. Tiers then change only through host writes.
   function automatic void hold_tiers();
-    frame_low_wm = pool_count[0];
-    frame_high_wm = pool_count[0];
-    ext_low_wm = 32'h0fff_ffff;
+    epoch_len = 1;
+    promote_threshold = 63;
+    demote_threshold = 0;
+    frame_low_wm = 0;
+    frame_high_wm = 0;
+    ext_low_wm = 0;
   endfunction
 endclass
 
