@@ -6,6 +6,7 @@
 #   scripts/mutants.sh draw SEED CONTROL DATA UNIT...
 #                                   append CONTROL control and DATA data rows per unit
 #   scripts/mutants.sh run [ID...]               run the rows of the enabled units
+#   scripts/mutants.sh relocate REV              follow rows whose line moved since REV
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -185,6 +186,32 @@ run() {
   done
   echo "mutants: $(wc -w <<<"$ids") run, $listed known survivors, $survivors unexpected"
   ((survivors == 0))
+}
+
+# A row follows its line when a file is split or edited: the drawn line is looked up as it
+# was at REV, and a row whose line no longer exists exactly once leaves the table.
+relocate() {
+  local rev=$1 id unit kind file line old new test text hits count
+  local out=$work/relocated.tsv
+  mkdir -p "$work"
+  grep -v '^M' "$table" >"$out"
+  while IFS=$'\t' read -r id unit kind file line old new test; do
+    text=$(git -C "$root" show "$rev:$file" 2>/dev/null | sed -n "${line}p" | sed 's/[[:space:]]*$//')
+    if [[ -f $root/$file ]] && [[ $(sed -n "${line}p" "$root/$file" | sed 's/[[:space:]]*$//') == "$text" ]]; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" >>"$out"
+      continue
+    fi
+    hits=$(cd "$root" && grep -rnxF --include='*.sv' -e "$text" rtl | sed 's/:[^:]*$//' || true)
+    count=$(grep -c . <<<"$hits" || true)
+    if [[ -n $text && $count -eq 1 ]]; then
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "${hits%%:*}" "${hits##*:}" "$old" \
+        "$new" "$test" >>"$out"
+      echo "mutant $id moved to ${hits}"
+    else
+      echo "mutant $id leaves the table: its line is gone ($count matches)"
+    fi
+  done < <(grep '^M' "$table")
+  cp "$out" "$table"
 }
 
 "$@"
