@@ -258,7 +258,7 @@ module bic_host_cold
     push_entry.err = fail_r || (host_done && !i_done.ok);
     push_entry.cause = fail_r ? fail_cause_r : done_cause;
     push_entry.tag = range.tag;
-    push_entry.beat = page_line - range.line_lo;
+    push_entry.beat = host_line ? page_line - range.line_lo : '0;
     push_entry.data = i_line.data;
   end
 
