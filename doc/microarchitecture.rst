@@ -2,9 +2,9 @@ Butternut-IMC microarchitecture
 ===============================
 
 ``bic_top`` holds the host port, the metadata cache, the migration engine, the space
-allocator, the memory port and the register block. Shared types, field layouts and widths
-are in ``bic_pkg``. The LZ4 decompressor (``bic_lz4_dec``) is built and tested as a unit
-and is not yet instantiated in ``bic_top``.
+allocator, the LZ4 decompressor, the memory port and the register block. Shared types,
+field layouts and widths are in ``bic_pkg``. The decompressor serves host reads of cold
+pages, and its promotion class is tied off until promotions are built.
 
 Request pipeline
 ----------------
@@ -12,7 +12,9 @@ Request pipeline
 Every host request takes a tag at acceptance and enters one intake queue in acceptance
 order. The request pipeline in ``bic_host_pipe`` takes one operation per cycle from three
 sources, highest first: replays from the hazard table, metadata operations of the
-migration engine, and the intake queue. It has three stages.
+migration engine, and the intake queue. It has three stages. The stage 3 decision and the
+memory dispatch are in ``bic_host_pipe_decide``, and the error records of the pipeline in
+``bic_host_pipe_log``.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +30,7 @@ migration engine, and the intake queue. It has three stages.
      - park target chosen, conflicting requests parked
      - way select, entry RAM read (or write for a migration commit), hotness read
    * - 3
-     - decision, slot claim, dispatch to the memory port
+     - decision, slot claim, dispatch to the memory port or the cold read unit
      - response, hotness update, miss allocation
 
 A table entry is written as its operation enters stage 1, so the stage 1 compare covers
@@ -47,6 +49,38 @@ its output register, so when that write is granted its first W beat leaves toget
 its AW. A memory B moves from the memory port's broadcast register to the host B output
 register in the next cycle, two cycles after the memory B.
 
+A host request sets the count flag of its cache lookup until one lookup hits, and a hit
+counts even when stage 2 parks the request, so every accepted request updates its page's
+hotness exactly once. Each counted hit is reported on ``o_hot_*`` one cycle after stage 3.
+
+Cold reads
+~~~~~~~~~~
+
+A read that finds a cold page in stage 3 is handed to ``bic_host_cold``. This includes a
+page under promotion, whose extent stays valid until the commit. Stage 3 writes the extent
+pointer, the block lengths and the line range into a record indexed by the read tag and
+queues the tag. The job sequencer takes the tags in order, reads the record and issues one
+decoder job per 1 KB block that the burst covers, from the block of ``line_lo`` upwards. A
+register stage adds the lengths of the earlier blocks before the job address is formed. At
+most eight cold reads are open between the sequencer and the end of their last job.
+
+Host jobs complete in the order they were issued, so every decoded line and completion of
+the host class belongs to the oldest open read. A line inside the read's line range enters
+a line queue, and a line outside it is dropped. The queue is a 1R1W RAM of 32 lines, the
+decoder's host credits, plus eight end markers. One credit goes back to the decoder for
+each dropped line and for each line that leaves the queue. The completion of the last job
+of a read adds an end marker that carries the read's error state.
+
+The queue drains into the read buffer in every cycle without a host memory beat, through
+the same write port and at the same slot (base plus page line minus ``line_lo``) as a hot
+beat. Decoded lines reach the front end as read beats whose context has its top bit set.
+The end marker marks the read as arrived, or as an error completion with zero data, and is
+its access done in the hazard table. The front end starts a cold burst on R only after its
+end marker, so a slow decode never holds R while another ID is ready, and per-ID order
+follows the same tag chain as for hot reads. A read with a failed job is answered with
+SLVERR on every beat and logged once at the address of ``line_lo``, with cause ``STREAM``,
+or ``HOST_MEM`` when the fetch of the block returned a memory error.
+
 Parking and replay
 ~~~~~~~~~~~~~~~~~~
 
@@ -58,8 +92,8 @@ Same-line order does not depend on that choice, because every replay repeats the
 compare against every entry that is not access done, parked entries included.
 
 Access done is the point at which the memory access of a request has finished: the last
-read beat delivered by the memory port, the memory B of a write, or the stage 3 completion
-of a zero read or an error. Replays and the commit drain wait for access done only, never
+read beat delivered by the memory port, the end marker of a cold read, the memory B of a
+write, or the stage 3 completion of a zero read or an error. Replays and the commit drain wait for access done only, never
 for a response, because responses wait on per-ID order.
 
 Migration entries
@@ -144,6 +178,9 @@ queue of granted sources.
    * - allocator (stack refills)
      - allocator (stack spills)
      - host
+   * - decompressor (host job fetches)
+     -
+     - host
    * -
      - migration engine (zero-page fill)
      - host, or migration for policy migrations
@@ -211,8 +248,8 @@ Host class
      - one line or completion per cycle, no ready; each unit takes its own class
    * - ``o_dec_credit``
      - host port, decoder ``i_credit[DEC_HOST]``
-     - one pulse per line slot freed in the host port's cold line queue, whose depth is
-       the decoder's ``HOST_CREDITS``
+     - one pulse per line slot freed in the host port's cold line queue, which holds the
+       decoder's ``HOST_CREDITS`` lines
    * - ``o_hot_*``
      - host port, policy ``i_hot_*``
      - page, tier and updated hotness count of every host request that hits in stage 3,
@@ -223,7 +260,8 @@ ascending order, which is critical block first because every burst starts at ``l
 (a WRAP window lies inside one block). Lines outside the request's line range are
 dropped. The request is access done, and may start on R, once the completion of its last
 job has been taken after all of its lines. A failed job makes the whole request SLVERR
-with zero data, and the request is logged once with cause ``STREAM``.
+with zero data, and the request is logged once with cause ``STREAM``, or ``HOST_MEM`` when
+the job's fetch returned a memory error.
 
 Migration engine
 ~~~~~~~~~~~~~~~~
@@ -277,10 +315,11 @@ waits on it or the cap is zero, and migration class otherwise.
 Units built alone
 -----------------
 
-The LZ4 decompressor, the LZ4 compressor and the hotness and policy unit are built and
-tested as units with testbenches of their own, and are not yet instantiated in ``bic_top``.
-Each has its own file list (``rtl/lz4dec.f``, ``rtl/lz4enc.f``, ``rtl/policy.f``) and is
-linted and elaborated as a build of its own.
+The LZ4 compressor and the hotness and policy unit are built and tested as units with
+testbenches of their own, and are not yet instantiated in ``bic_top``. The LZ4
+decompressor has a testbench of its own as well and is instantiated for host reads. Each
+of the three has its own file list (``rtl/lz4dec.f``, ``rtl/lz4enc.f``, ``rtl/policy.f``)
+and is linted and elaborated as a build of its own.
 
 LZ4 decompressor
 ~~~~~~~~~~~~~~~~
