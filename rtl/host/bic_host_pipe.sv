@@ -2,6 +2,7 @@ module bic_host_pipe
   import bic_pkg::*;
   import bic_host_pkg::*;
 #(
+    parameter int ID_W = 8,
     parameter int DISPATCH_DEPTH = 8,
     // cold writes claim a write-triggered promotion once the promotion path exists
     parameter bit COLD_WRITE_PROMOTE = 1'b0
@@ -96,6 +97,10 @@ module bic_host_pipe
     output tier_e              o_hot_tier,
     output logic  [ HOT_W-1:0] o_hot_count,
 
+    // host id of the request in stage 1
+    output logic [TAG_W-1:0] o_id_tag,
+    input  logic [ ID_W-1:0] i_id,
+
     // status
     output logic                 o_idle,
     output logic                 o_err_valid,
@@ -173,6 +178,9 @@ module bic_host_pipe
   logic s3_counted;
   logic decide_idle;
   logic [TAGS-1:0] counted_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // the log names the tag in the low bits of the id
+  err_rec_t log_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -536,8 +544,25 @@ module bic_host_pipe
       .i_look_line_lo(look_line_lo),
       .o_backlog_any (backlog_any),
       .o_err_valid   (o_err_valid),
-      .o_err         (o_err)
+      .o_err         (log_err)
   );
+
+  // The host id is kept per tag from stage 1, because the front end may give a tag to a new
+  // request as soon as the old one has responded, while its record still waits to be sent.
+  logic [ID_W-1:0] id_r[TAGS];
+
+  assign o_id_tag = s1_r.tag;
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s1_r.host) begin
+      id_r[s1_r.tag] <= i_id;
+    end
+  end
+
+  always_comb begin
+    o_err    = log_err;
+    o_err.id = ERR_ID_W'(id_r[log_err.id[TAG_W-1:0]]);
+  end
 
   assign o_idle = !(|busy) && !s1_valid_r && !s2_valid_r && !s3_valid_r && decide_idle &&
       !backlog_any && !o_err_valid;

@@ -41,10 +41,9 @@ module bic_host_pipe_log
 
   // A memory error on host data is logged once per request, at the last read beat or at the
   // write response, with the first line of the request taken from the table. One record
-  // leaves per cycle. A read record goes first, because the front end may hand its tag to a
-  // new request one cycle after the last beat and the log reads the AXI ID through the tag.
-  // Records that lose the arbitration wait in a per-tag backlog, and intake stops while the
-  // backlog holds any, so no tag is loaded again before its record is out.
+  // leaves per cycle and names its tag in the id field. Records that lose the arbitration
+  // wait in a per-tag backlog, and intake stops while the backlog holds any, so no tag is
+  // loaded again before its record is out.
   logic rd_host_beat;
   logic [TAG_W-1:0] rd_tag;
   logic [TAG_W-1:0] wr_tag;

@@ -130,8 +130,8 @@ module bic_host_port
   logic                       pipe_idle;
   logic [STATS-1:0]           axi_stat;
   logic [STATS-1:0]           pipe_stat;
-  err_rec_t                   pipe_err;
-  logic [ID_W-1:0]            pipe_err_host_id;
+  logic [TAG_W-1:0]           pipe_id_tag;
+  logic [ID_W-1:0]            pipe_id;
   logic                       cold_idle;
   logic                       cold_valid;
   logic [RTAG_W-1:0]          cold_tag;
@@ -193,8 +193,8 @@ module bic_host_port
     .o_host_rdata  (o_host_rdata),
     .o_host_rresp  (o_host_rresp),
     .o_host_rlast  (o_host_rlast),
-    .i_id_tag      (pipe_err.id[TAG_W-1:0]),
-    .o_id_of_tag   (pipe_err_host_id),
+    .i_id_tag      (pipe_id_tag),
+    .o_id_of_tag   (pipe_id),
     .o_iq_valid    (iq_valid),
     .o_iq          (iq),
     .i_iq_ready    (iq_ready),
@@ -221,6 +221,7 @@ module bic_host_port
 
   // request pipeline and hazard table
   bic_host_pipe #(
+    .ID_W              (ID_W),
     .COLD_WRITE_PROMOTE(COLD_WRITE_PROMOTE)
   ) u_pipe (
     .i_clk             (i_clk),
@@ -290,9 +291,11 @@ module bic_host_port
     .o_hot_page        (o_hot_page),
     .o_hot_tier        (o_hot_tier),
     .o_hot_count       (o_hot_count),
+    .o_id_tag          (pipe_id_tag),
+    .i_id              (pipe_id),
     .o_idle            (pipe_idle),
     .o_err_valid       (o_pipe_err_valid),
-    .o_err             (pipe_err),
+    .o_err             (o_pipe_err),
     .o_stat            (pipe_stat)
   );
 
@@ -326,12 +329,6 @@ module bic_host_port
     .o_done_cause (cold_done_cause),
     .o_idle       (cold_idle)
   );
-
-  // the pipeline records the tag, the log wants the host id
-  always_comb begin
-    o_pipe_err    = pipe_err;
-    o_pipe_err.id = ERR_ID_W'(pipe_err_host_id);
-  end
 
   assign o_idle = axi_idle & pipe_idle & cold_idle;
   assign o_stat = axi_stat | pipe_stat;

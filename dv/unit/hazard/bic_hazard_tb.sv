@@ -95,6 +95,8 @@ module bic_hazard_tb;
   logic [PAGE_W-1:0] hot_page;
   tier_e hot_tier;
   logic [HOT_W-1:0] hot_count;
+  logic [TAG_W-1:0] id_tag;
+  logic [7:0] id;
   logic idle;
   logic err_valid;
   err_rec_t err;
@@ -168,6 +170,8 @@ module bic_hazard_tb;
       .o_hot_page        (hot_page),
       .o_hot_tier        (hot_tier),
       .o_hot_count       (hot_count),
+      .o_id_tag          (id_tag),
+      .i_id              (id),
       .o_idle            (idle),
       .o_err_valid       (err_valid),
       .o_err             (err),
@@ -221,6 +225,9 @@ module bic_hazard_tb;
   int r_expect[MAX_REQS][LINES];
   int r_result[MAX_REQS][LINES];
   int tag_req[TAGS];
+  int r_id[MAX_REQS];
+  // the id a front end holds for each tag, handed to a new request as soon as a tag is free
+  int tag_id[TAGS];
   int tag_free_cyc[TAGS];
   bit tag_busy[TAGS];
 
@@ -523,6 +530,8 @@ module bic_hazard_tb;
       end
     end
 
+    id = 8'(tag_id[id_tag]);
+
     drive_cache();
     drive_migration();
   endtask
@@ -696,6 +705,8 @@ module bic_hazard_tb;
       r_tag[a] = int'(iq.tag);
       tag_req[iq.tag] = a;
       tag_busy[iq.tag] = 1'b1;
+      r_id[a] = int'($urandom % 256);
+      tag_id[iq.tag] = r_id[a];
       r_counted[a] = 0;
       r_expect_err[a] = cfg.fatal ||
           (page_kind.exists(r_page[a]) &&
@@ -830,6 +841,7 @@ module bic_hazard_tb;
     r_mem_out[a] = 1'b0;
     r_resp[a] = resp;
     tag_busy[r_tag[a]] = 1'b0;
+    tag_id[r_tag[a]] = int'($urandom % 256);
     if (r_counted[a] > 1) fail($sformatf("request %0d counted %0d times", a, r_counted[a]));
     if (resp == int'(AXI_RESP_OKAY) && !cfg.fatal && r_counted[a] != 1)
       fail($sformatf("request %0d answered without being counted", a));
@@ -1171,7 +1183,7 @@ module bic_hazard_tb;
       else if (r_page[a] == 51) cause = ERR_STREAM;
       if (cause != ERR_NONE) begin
         key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
-                        r_tag[a]);
+                        r_id[a]);
         if (!err_want.exists(key)) err_want[key] = 0;
         err_want[key]++;
       end
@@ -1244,7 +1256,7 @@ module bic_hazard_tb;
       else if (r_err_beat[a] >= 0) cause = ERR_HOST_MEM;
       if (cause != ERR_NONE) begin
         key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
-                        r_tag[a]);
+                        r_id[a]);
         if (!err_want.exists(key)) err_want[key] = 0;
         err_want[key]++;
       end
