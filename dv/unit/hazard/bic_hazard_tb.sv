@@ -1199,21 +1199,23 @@ module bic_hazard_tb;
     finish_test("cold_reads");
   endtask
 
-  // a write parked on a long zero-page fill while more than half the sequence space of
-  // later requests passes, then a read of its lines
-  task automatic test_seq_wrap(int fillers);
+  // a write parked on a long zero-page fill while many later requests pass, then a read of
+  // its lines; intake stops only when the fillers reach half the sequence space
+  task automatic test_seq_wrap(int fillers, int delay);
     string name;
     int last;
+    int age_limit;
     name = $sformatf("seq_wrap_%0d", fillers);
     reset_env();
-    mig_delay = 300;
+    mig_delay = delay;
+    age_limit = (1 << (SEQ_W - 1)) - 2;
     add_page(30, KIND_ZERO, 1'b1);
     add_page(31, KIND_HOT, 1'b1);
     add_req(1'b1, 30, 0, 7);
     for (int i = 0; i < fillers; i++) add_req(1'b0, 31, i % LINES, i % LINES);
     add_req(1'b0, 30, 2, 4);
     last = req_count - 1;
-    run(name, 10000, 1'b0);
+    run(name, 8 * delay + 4 * fillers, 1'b0);
     if (!r_done[last] || r_done_cyc[last] <= r_done_cyc[0])
       fail("read finished before the older write to its lines");
     for (int l = 2; l <= 4; l++) begin
@@ -1222,6 +1224,10 @@ module bic_hazard_tb;
     // the fill must outlast most of the fillers for the case to mean anything
     if (r_done_cyc[0] <= r_acc_cyc[(fillers<120)?fillers : 120])
       fail("write finished before the fillers passed it");
+    if (fillers < age_limit && r_acc_cyc[fillers] >= r_done_cyc[0])
+      fail("intake stopped behind the parked write");
+    if (fillers > age_limit + 2 && r_acc_cyc[age_limit+2] <= r_done_cyc[0])
+      fail("intake ran past half the sequence space");
     finish_test(name);
   endtask
 
@@ -1340,8 +1346,9 @@ module bic_hazard_tb;
     test_fill_error();
     test_cold_and_fatal();
     test_cold_reads();
-    test_seq_wrap(120);
-    test_seq_wrap(200);
+    test_seq_wrap(120, 300);
+    test_seq_wrap(1500, 2500);
+    test_seq_wrap(2300, 2500);
     test_host_mem_errors();
     for (int seed = 1; seed <= 4; seed++) test_random(seed, 1500);
     test_reset_mid_traffic();
