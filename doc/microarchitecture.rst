@@ -52,6 +52,9 @@ register in the next cycle, two cycles after the memory B.
 A host request sets the count flag of its cache lookup until one lookup hits, and a hit
 counts even when stage 2 parks the request, so every accepted request updates its page's
 hotness exactly once. Each counted hit is reported on ``o_hot_*`` one cycle after stage 3.
+The host ID of a tag is read from the front end in stage 1 and kept with the tag, so an
+error record that waits in the pipeline's backlog carries its own request's ID after the
+front end has given the tag to a new request.
 
 Cold reads
 ~~~~~~~~~~
@@ -90,6 +93,11 @@ Every park checks whether its event fires in the same cycle, so no wake-up is lo
 Requests woken by one event are replayed oldest first through a two-level age selection.
 Same-line order does not depend on that choice, because every replay repeats the age-based
 compare against every entry that is not access done, parked entries included.
+
+The age is a 12-bit sequence number taken at intake and compared modulo its range. Intake
+stops while a live request is 2,046 loads behind, so a request parked on a migration holds
+intake only after that many later requests, and the compare never mistakes an old entry
+for a young one.
 
 Access done is the point at which the memory access of a request has finished: the last
 read beat delivered by the memory port, the end marker of a cold read, the memory B of a
