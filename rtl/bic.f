@@ -20,6 +20,8 @@ rtl/meta/bic_meta_hot.sv
 rtl/meta/bic_meta_mshr.sv
 rtl/meta/bic_meta_wb.sv
 rtl/meta/bic_meta_fill.sv
+rtl/meta/bic_meta_flush.sv
+rtl/meta/bic_meta_decide.sv
 rtl/meta/bic_meta_cache.sv
 rtl/mem/bic_mem_arb.sv
 rtl/mem/bic_mem_ids.sv
