@@ -12,6 +12,7 @@ module tb_meta_cache;
     pipe_op_e    op;
     int          page;
     logic        host_class;
+    bit          count;
     meta_entry_t entry;
     longint      issue_cycle;
   } op_t;
@@ -301,12 +302,13 @@ module tb_meta_cache;
   endfunction
 
   function automatic void enqueue(pipe_op_e op, int page, logic host_class = 0,
-                                  meta_entry_t entry = '0);
+                                  meta_entry_t entry = '0, bit count = 1);
     op_t o;
     o.id = next_id++;
     o.op = op;
     o.page = page;
     o.host_class = host_class;
+    o.count = count && (op == OP_HOST_READ || op == OP_HOST_WRITE);
     o.entry = entry;
     o.issue_cycle = 0;
     ready_q.push_back(o);
@@ -348,12 +350,16 @@ module tb_meta_cache;
         if (model_evicted[o.page]) fail($sformatf("hit on page %0h after its write-back", o.page));
         case (o.op)
           OP_HOST_READ, OP_HOST_WRITE: begin
-            expected = hot_update(model[o.page], epoch_history[(o.issue_cycle+1)%EPOCH_HISTORY]);
+            // a lookup that does not count returns the stored count and leaves the entry clean
+            expected = model[o.page];
+            if (o.count) begin
+              expected = hot_update(model[o.page], epoch_history[(o.issue_cycle+1)%EPOCH_HISTORY]);
+            end
             if (rsp.entry !== expected) begin
               fail($sformatf("page %0h entry %h expected %h", o.page, rsp.entry, expected));
             end
             model[o.page] = expected;
-            model_dirty[o.page] = 1;
+            if (o.count) model_dirty[o.page] = 1;
             if (rsp.pin_ok) begin
               if (model_pin[o.page] != 0 || pins_in_set(set, 0) >= HOST_PIN_MAX) begin
                 fail($sformatf("pin_ok on page %0h beyond the limits", o.page));
@@ -662,7 +668,7 @@ module tb_meta_cache;
       req.op = o.op;
       req.page = PAGE_W'(o.page);
       req.host_class = o.host_class;
-      req.count = (o.op == OP_HOST_READ) || (o.op == OP_HOST_WRITE);
+      req.count = o.count;
       req_entry = o.entry;
       inflight_q.push_back(o);
     end
@@ -1007,6 +1013,64 @@ module tb_meta_cache;
     end_test("hotness", start);
   endtask
 
+  // count clear: a hit returns the stored count and neither updates nor dirties the entry
+  task automatic test_no_count();
+    int start;
+    int page;
+    int wb_before;
+    meta_entry_t e;
+    begin_test("no_count", start);
+    do_flush();
+    page = page_at(210, 4);
+    e = '0;
+    e.hot = 6'd40;
+    e.epoch = 16'd100;
+    epoch = 16'd102;
+    set_entry(page, e);
+    model_pin[page] = 0;
+    enqueue(OP_HOST_READ, page, 0, '0, 0);
+    enqueue(OP_HOST_WRITE, page, 0, '0, 0);
+    enqueue(OP_HOST_READ, page, 0, '0, 0);
+    drain("no count");
+    if (model[page].hot != 6'd40 || model[page].epoch != 16'd100) fail("count or stamp changed");
+    wb_before = expect_wb;
+    do_flush();
+    if (expect_wb != wb_before) fail("a lookup that does not count dirtied the entry");
+    enqueue(OP_HOST_READ, page);
+    drain("count after");
+    if (model[page].hot != 6'd11 || model[page].epoch != 16'd102) fail("stamp moved by a lookup that does not count");
+    do_flush();
+    end_test("no_count", start);
+  endtask
+
+  // idle times around the old 8-bit wrap and at the end of the 16-bit stamp
+  task automatic test_epoch_wrap();
+    int start;
+    int idle[6] = '{255, 256, 257, 65535, 65536, 5};
+    int stamp[6] = '{16'h0010, 16'h00F0, 16'h0001, 16'h8000, 16'h1234, 16'hFFFE};
+    int expect_hot[6] = '{1, 1, 1, 1, 41, 2};
+    int page;
+    meta_entry_t e;
+    begin_test("epoch_wrap", start);
+    foreach (idle[i]) begin
+      page = page_at(220 + i, 3);
+      e = '0;
+      e.hot = 6'd40;
+      e.epoch = EPOCH_W'(stamp[i]);
+      epoch = EPOCH_W'(stamp[i] + idle[i]);
+      set_entry(page, e);
+      model_pin[page] = 0;
+      enqueue(OP_HOST_READ, page);
+      drain("epoch wrap");
+      if (int'(model[page].hot) != expect_hot[i] || model[page].epoch != epoch) begin
+        fail($sformatf("idle of %0d epochs: count %0d stamp %h, expected %0d", idle[i],
+                       model[page].hot, model[page].epoch, expect_hot[i]));
+      end
+    end
+    do_flush();
+    end_test("epoch_wrap", start);
+  endtask
+
   task automatic test_fill_error();
     int start;
     int page;
@@ -1136,8 +1200,8 @@ module tb_meta_cache;
       if (outstanding() < 40) begin
         page = pool[$urandom_range(0, pool.size() - 1)];
         kind = $urandom_range(0, 99);
-        if (kind < 40) enqueue(OP_HOST_READ, page);
-        else if (kind < 80) enqueue(OP_HOST_WRITE, page);
+        if (kind < 40) enqueue(OP_HOST_READ, page, 0, '0, $urandom_range(0, 4) != 0);
+        else if (kind < 80) enqueue(OP_HOST_WRITE, page, 0, '0, $urandom_range(0, 4) != 0);
         else if (kind < 88) enqueue(OP_MIG_LOOKUP, page);
         else if (kind < 96) enqueue(OP_MIG_PIN, page, 0);
         else enqueue(OP_MIG_PIN, page, 1);
@@ -1211,6 +1275,8 @@ module tb_meta_cache;
     test_write_flush();
     test_init();
     test_hotness();
+    test_no_count();
+    test_epoch_wrap();
     test_fill_error();
     test_validation();
     test_wb_error();
