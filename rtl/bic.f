@@ -33,6 +33,7 @@ rtl/alloc/bic_alloc_pool.sv
 rtl/alloc/bic_alloc.sv
 rtl/migrate/bic_migrate.sv
 rtl/csr/bic_csr_init.sv
+rtl/csr/bic_csr_cmd.sv
 rtl/csr/bic_csr_log.sv
 rtl/csr/bic_csr.sv
 rtl/top/bic_top.sv
