@@ -404,7 +404,8 @@ migration is started. Requests rejected at acceptance or answered by the pipelin
 logged with cause ``FATAL_STATE``. Requests already past the pipeline get SLVERR on every
 response beat queued after the fatal state began, with zero read data and no record of
 their own. Beats already in the output queues (at most three R beats and one B) are sent
-as they were. Only INIT leaves the fatal state.
+as they were. Only INIT leaves the fatal state, which is cleared when INIT is accepted,
+whether or not the INIT then succeeds.
 
 Reset
 -----
@@ -608,9 +609,9 @@ range, and for a request rejected at acceptance its AxADDR as given), and otherw
 byte address concerned (zero-extended). A record of the metadata cache made at a fill
 (``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0.
 The sources are numbered, lowest first: the host AXI front end, the request pipeline, the
-metadata cache, the allocator, the migration engine, and the register block's own records.
-The ID is the host AXI ID
-of the request where there is one, and otherwise zero, with these exceptions. A
+metadata cache, the allocator, the migration engine, the LZ4 units, and the register block's
+own records (a refused command or ``CTRL.ENABLE`` setting before an INIT failure). The ID
+is the host AXI ID of the request where there is one, and otherwise zero, with these exceptions. A
 ``CMD_REFUSED`` record carries in its ID bit 0 for INIT, bit 1 for FLUSH and bit 2 for a
 refused setting of ``CTRL.ENABLE``. An ``INIT_CFG`` record carries a mask of the failed
 checks: bit 0 host size, bit 1 DRAM size, bit 2 frame base alignment, bit 3 fewer than 16
@@ -619,6 +620,12 @@ error on the clear. A record of a migration carries the page address and, as ID,
 migration slot. An allocation failure or a migration error is therefore logged once by the
 migration, and once more for every write that waited on it and is answered with SLVERR,
 with that request's address and ID.
+
+When a clear meets an event in the same cycle, the event is kept. A write of 1 to an
+``IRQ_STATUS`` bit in the cycle in which its event occurs leaves the bit set, and an
+``ERR_CLEAR`` in the cycle in which errors arrive leaves those errors counted and recorded
+as both first and last. The exception is a statistics counter, which reads zero after a
+clear in the cycle of an increment.
 
 Error causes
 ~~~~~~~~~~~~
@@ -656,7 +663,8 @@ Error causes
      - a write needs a frame and none can be allocated
    * - 9
      - ``CMD_REFUSED``
-     - INIT or FLUSH is written while not accepted
+     - INIT or FLUSH is written while not accepted, or a write sets ``CTRL.ENABLE`` while
+       it cannot be set
    * - 10
      - ``INIT_CFG``
      - INIT finds an invalid layout or a BRESP error on the clear
@@ -676,10 +684,36 @@ Error causes
      - ``FATAL_STATE``
      - a host request is refused in the fatal state
 
+Interrupts
+~~~~~~~~~~
+
+Each bit of ``IRQ_STATUS`` is set by the event below and stays set until software writes 1
+to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - ``ALLOC_FAIL``
+     - an error with cause ``ALLOC`` is logged
+   * - ``ERROR``
+     - any error is logged, whatever its cause or source
+   * - ``FATAL``
+     - an error with cause ``FATAL_WB``, ``FATAL_SPILL`` or ``FATAL_REFILL`` is logged, which
+       also enters the fatal state
+   * - ``CMD_DONE``
+     - INIT or FLUSH completes, including an INIT that fails
+   * - ``DECODE``
+     - an error with cause ``STREAM`` is logged
+
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
 
-Each counter is 48 bits and wraps.
+Each counter is 48 bits and wraps. A read of ``STAT_LO(n)`` latches the high bits of counter
+``n``, and ``STAT_HI(n)`` returns the latched bits as long as no other ``STAT_LO`` register
+has been read or written since. Otherwise it returns the current high bits of the counter.
+Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit value.
 
 .. list-table::
    :header-rows: 1

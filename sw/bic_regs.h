@@ -34,7 +34,8 @@
 #define BIC_POOL_BUMP(p)       (0x108u + 16u * (p))
 #define BIC_POOL_CACHED(p)     (0x10Cu + 16u * (p))
 
-/* statistics counter n (see BIC_STAT_*), 48 bits */
+/* statistics counter n (see BIC_STAT_*), 48 bits, read STAT_LO(n) first because it latches
+   the high bits for STAT_HI(n) */
 #define BIC_STAT_LO(n)         (0x200u + 8u * (n))
 #define BIC_STAT_HI(n)         (0x204u + 8u * (n))
 
