@@ -116,7 +116,10 @@ and pending bits are flops. A miss invalidates its victim, marks it pending, wri
 dirty victim as one beat with a 16-byte strobe, and reads the 64-byte line that holds the
 entry once any write-back of the same page has its B. Entries are validated when they are
 filled, so validation is never on the stage 3 path. Fills and tag writes use bubbles that
-the cache requests on ``hold``.
+the cache requests on ``hold``. The tag, entry and hotness arrays, the state flops and the
+stage 1 and stage 2 registers are in ``bic_meta_cache``. The stage 2 decision, the victim
+choice and the stage 3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets
+is in ``bic_meta_flush``.
 
 Memory port
 -----------
@@ -175,7 +178,8 @@ Register block
 
 ``bic_csr`` decodes APB with no wait state and registers the read data. The INIT clear
 engine writes the metadata region in bursts of up to 64 beats that never cross 4 KB. The
-error log and the 48-bit statistics counters are in ``bic_csr_log``.
+error log and the 48-bit statistics counters are in ``bic_csr_log``, and the INIT and FLUSH
+commands with the layout checks and ``STATUS`` are in ``bic_csr_cmd``.
 
 Cold tier connections
 ---------------------
