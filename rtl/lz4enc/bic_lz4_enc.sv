@@ -56,9 +56,9 @@ module bic_lz4_enc
   logic       [             1:0]                 push;
   enc_seq_t   [    SEQ_PUSH-1:0]                 seq;
   logic                                          match_busy;
-  logic                                          seq_valid;
-  enc_seq_t                                      seq_head;
-  logic                                          seq_pop;
+  logic       [             1:0]                 seq_avail;
+  enc_seq_t   [    SEQ_PUSH-1:0]                 seq_head;
+  logic       [             1:0]                 seq_pop;
   logic                                          event_valid;
   enc_event_e                                    event_kind;
   logic       [ CHUNK_BYTES-1:0][           7:0] chunk;
@@ -140,7 +140,7 @@ module bic_lz4_enc
       .i_push (push),
       .i_seq  (seq),
       .o_room (advance),
-      .o_valid(seq_valid),
+      .o_avail(seq_avail),
       .o_seq  (seq_head),
       .i_pop  (seq_pop)
   );
@@ -148,7 +148,7 @@ module bic_lz4_enc
   bic_lz4_enc_emit u_emit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_seq_valid    (seq_valid),
+      .i_seq_avail    (seq_avail),
       .i_seq          (seq_head),
       .o_seq_pop      (seq_pop),
       .i_block        (block),
@@ -192,7 +192,7 @@ module bic_lz4_enc
     o_stat[STAT_ENC_OUT] = o_done_valid;
   end
 
-  assign o_idle = fetch_idle && !hash_busy && !match_busy && !seq_valid && !emit_busy;
+  assign o_idle = fetch_idle && !hash_busy && !match_busy && (seq_avail == '0) && !emit_busy;
 
 `ifndef SYNTHESIS
   logic [STAGE_SLOTS-1:0] reported_r;

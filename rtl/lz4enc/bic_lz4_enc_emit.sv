@@ -4,10 +4,10 @@ module bic_lz4_enc_emit
 (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    // sequences
-    input  logic                               i_seq_valid,
-    input  enc_seq_t                           i_seq,
-    output logic                               o_seq_pop,
+    // the two oldest sequences
+    input  logic       [               1:0]      i_seq_avail,
+    input  enc_seq_t   [    SEQ_PUSH-1:0]      i_seq,
+    output logic       [               1:0]      o_seq_pop,
     // blocks in the buffer
     input  enc_block_t [   BUF_SLOTS-1:0]      i_block,
     output logic       [   BUF_SLOTS-1:0]      o_release,
@@ -31,12 +31,19 @@ module bic_lz4_enc_emit
 
   localparam int LEN_W = POS_W + 1;
   localparam int SEQ_LEN_W = POS_W + 2;
-  localparam logic [LEN_W-1:0] BLOCK_END = LEN_W'(BLOCK_BYTES);
+  localparam int INDEX_W = $clog2(LINE_BYTES);
   localparam logic [SEQ_LEN_W-1:0] RAW_LIMIT = SEQ_LEN_W'(BLOCK_BYTES);
   localparam int RAW_CHUNKS = BLOCK_BYTES / CHUNK_BYTES;
   localparam int RAW_IDX_W = $clog2(RAW_CHUNKS);
   localparam logic [BLOCK_IDX_W-1:0] LAST_BLOCK = BLOCK_IDX_W'(BLOCKS_PER_PAGE - 1);
   localparam logic [STAGE_PTR_W-1:0] STAGE_LIMIT = STAGE_PTR_W'(STAGE_BYTES);
+
+  // Two records share one output cycle when neither has extension bytes and both fit in a
+  // chunk. Their literals then lie within 60 bytes of the first record's read base, so one
+  // literal window serves both.
+  localparam logic [SEQ_LEN_W-1:0] PAIR_LIT_MAX = SEQ_LEN_W'(CHUNK_BYTES - 6);
+  localparam logic [LEN_W-1:0] PAIR_MATCH_MAX = LEN_W'(KEY_BYTES + 14);
+  localparam logic [LEN_W-1:0] PAIR_GAP = LEN_W'(3);
 
   typedef enum logic [2:0] {
     MODE_IDLE   = 3'd0,
@@ -46,88 +53,113 @@ module bic_lz4_enc_emit
     MODE_PAGE   = 3'd4
   } mode_e;
 
-  // record being emitted, with its token, length extensions and offset worked out
+  // bytes of one record: token, length extensions, literals, offset and match extensions
   typedef struct packed {
     logic [LEN_W-1:0]           lit;
-    logic                       last;
-    logic                       match;
-    logic [POS_W-1:0]           read_base;
     logic [HEAD_BYTES-1:0][7:0] head;
     logic [2:0]                 head_len;
     logic [TAIL_BYTES-1:0][7:0] tail;
     logic [SEQ_LEN_W-1:0]       total;
-  } record_t;
+  } form_t;
 
-  // fields of the current record that the output needs
+  // one or two records emitted together, where gap places the literals of the second
+  // record in the first one's window
   typedef struct packed {
-    logic [LEN_W-1:0]           lit;
-    logic                       last;
-    logic [HEAD_BYTES-1:0][7:0] head;
-    logic [2:0]                 head_len;
-    logic [TAIL_BYTES-1:0][7:0] tail;
-  } emit_t;
+    form_t                first;
+    form_t                second;
+    logic [POS_W-1:0]     read_base;
+    logic [INDEX_W-1:0]   gap;
+    logic                 pair;
+    logic                 last;
+    logic [SEQ_LEN_W-1:0] total;
+  } job_t;
 
-  // one output cycle before the literal data is in
   typedef struct packed {
-    logic                       valid;
-    enc_event_e                 kind;
-    logic                       page_begin;
-    logic [SEQ_LEN_W-1:0]       done;
-    logic [2:0]                 head_len;
-    logic [LEN_W-1:0]           lit;
-    logic [HEAD_BYTES-1:0][7:0] head;
-    logic [TAIL_BYTES-1:0][7:0] tail;
-    logic [HALF_OFS_W-1:0]      shift;
-    logic [CHUNK_CNT_W-1:0]     count;
+    form_t              first;
+    form_t              second;
+    logic [INDEX_W-1:0] gap;
+    logic               pair;
+    logic               last;
+  } cur_t;
+
+  typedef struct packed {
+    logic       lit;
+    logic [7:0] value;
+  } out_byte_t;
+
+  // one output cycle before the literal window is in
+  typedef struct packed {
+    logic                                valid;
+    enc_event_e                          kind;
+    logic                                page_begin;
+    logic [CHUNK_BYTES-1:0]              lit;
+    logic [CHUNK_BYTES-1:0][INDEX_W-1:0] index;
+    logic [CHUNK_BYTES-1:0][7:0]         value;
+    logic [CHUNK_CNT_W-1:0]              count;
   } plan_t;
 
-  function automatic record_t prepare(input enc_seq_t seq);
-    record_t rec;
+  function automatic form_t shape(input logic [LEN_W-1:0] lit, input logic [LEN_W-1:0] match_len,
+                                  input logic [POS_W-1:0] offset, input logic match);
+    form_t form;
     logic [LEN_W-1:0] match_field;
     logic [2:0] lit_ext;
     logic [2:0] match_ext;
-    rec.lit = seq.match_start - seq.lit_start;
-    rec.last = seq.last;
-    rec.match = seq.match;
-    match_field = seq.match_end - seq.match_start - LEN_W'(KEY_BYTES);
-    lit_ext = ext_count(rec.lit);
-    match_ext = seq.match ? ext_count(match_field) : 3'd0;
-    rec.head = '0;
-    rec.head[0][7:4] = (rec.lit >= LEN_W'(15)) ? 4'hf : rec.lit[3:0];
-    if (seq.match) begin
-      rec.head[0][3:0] = (match_field >= LEN_W'(15)) ? 4'hf : match_field[3:0];
+    match_field = match_len - LEN_W'(KEY_BYTES);
+    lit_ext = ext_count(lit);
+    match_ext = match ? ext_count(match_field) : 3'd0;
+    form.lit = lit;
+    form.head = '0;
+    form.head[0][7:4] = (lit >= LEN_W'(15)) ? 4'hf : lit[3:0];
+    if (match) begin
+      form.head[0][3:0] = (match_field >= LEN_W'(15)) ? 4'hf : match_field[3:0];
     end
     for (int b = 1; b < HEAD_BYTES; b++) begin
-      if (3'(b) < lit_ext) rec.head[b] = 8'hff;
-      else if (3'(b) == lit_ext) rec.head[b] = ext_last(rec.lit);
+      if (3'(b) < lit_ext) form.head[b] = 8'hff;
+      else if (3'(b) == lit_ext) form.head[b] = ext_last(lit);
     end
-    rec.head_len = 3'd1 + lit_ext;
-    rec.read_base = POS_W'(seq.lit_start) - POS_W'(rec.head_len);
-    rec.tail = '0;
-    rec.tail[0] = seq.offset[7:0];
-    rec.tail[1] = 8'(seq.offset[POS_W-1:8]);
+    form.head_len = 3'd1 + lit_ext;
+    form.tail = '0;
+    form.tail[0] = offset[7:0];
+    form.tail[1] = 8'(offset[POS_W-1:8]);
     for (int b = 2; b < TAIL_BYTES; b++) begin
-      if (3'(b - 1) < match_ext) rec.tail[b] = 8'hff;
-      else if (3'(b - 1) == match_ext) rec.tail[b] = ext_last(match_field);
+      if (3'(b - 1) < match_ext) form.tail[b] = 8'hff;
+      else if (3'(b - 1) == match_ext) form.tail[b] = ext_last(match_field);
     end
-    rec.total = SEQ_LEN_W'(rec.head_len) + SEQ_LEN_W'(rec.lit) +
-        (seq.match ? SEQ_LEN_W'(3'd2 + match_ext) : '0);
-    return rec;
+    form.total = SEQ_LEN_W'(form.head_len) + SEQ_LEN_W'(lit) +
+        (match ? SEQ_LEN_W'(3'd2 + match_ext) : '0);
+    return form;
+  endfunction
+
+  // byte of a record at an output index, a literal when it comes from the window
+  function automatic out_byte_t record_byte(
+      input logic [HEAD_BYTES-1:0][7:0] head, input logic [2:0] head_len,
+      input logic [LEN_W-1:0] lit, input logic [TAIL_BYTES-1:0][7:0] tail,
+      input logic [SEQ_LEN_W-1:0] index);
+    out_byte_t result;
+    logic [SEQ_LEN_W-1:0] tail_index;
+    tail_index = index - SEQ_LEN_W'(head_len) - SEQ_LEN_W'(lit);
+    result.lit = 1'b0;
+    if (index < SEQ_LEN_W'(head_len)) begin
+      result.value = head[index[2:0]];
+    end else if (index < SEQ_LEN_W'(head_len) + SEQ_LEN_W'(lit)) begin
+      result.lit   = 1'b1;
+      result.value = 8'h00;
+    end else begin
+      result.value = (tail_index < SEQ_LEN_W'(TAIL_BYTES)) ? tail[tail_index[2:0]] : 8'h00;
+    end
+    return result;
   endfunction
 
   mode_e                                             mode_r;
   logic                                              slot_r;
-  logic                                              prep_valid_r;
-  record_t                                           prep_r;
-  record_t                                           prep_tail_r;
+  logic                                              job_valid_r;
+  job_t                                              job_r;
   logic                                              cur_valid_r;
-  emit_t                                             cur_r;
-  record_t                                           tail_r;
+  cur_t                                              cur_r;
   logic       [      SEQ_LEN_W-1:0]                  done_r;
   logic       [      SEQ_LEN_W-1:0]                  remain_r;
   logic       [          POS_W-1:0]                  base_r;
   logic       [      SEQ_LEN_W-1:0]                  block_len_r;
-  logic                                              tail_next_r;
   logic       [      RAW_IDX_W-1:0]                  raw_index_r;
   logic                                              raw_copied_r;
   logic       [    STAGE_SLOTS-1:0]                  stage_busy_r;
@@ -145,17 +177,21 @@ module bic_lz4_enc_emit
   logic                                              emitting;
   logic                                              finishing;
   logic                                              load;
-  logic                                              load_tail;
-  logic                                              prep_take;
-  logic                                              prep_fill;
-  enc_seq_t                                          tail_seq;
-  record_t                                           next_rec;
+  logic                                              job_fill;
+  logic                                              pairable;
+  logic       [       SEQ_PUSH-1:0][    LEN_W-1:0] lit_len;
+  logic       [       SEQ_PUSH-1:0][    LEN_W-1:0] match_len;
+  form_t      [       SEQ_PUSH-1:0]                  form;
+  job_t                                              job_new;
   logic                                              go_raw;
   logic                                              block_done;
   logic       [      SEQ_LEN_W-1:0]                  block_len;
   logic       [          POS_W-1:0]                  base;
   logic                                              raw_chunk;
   plan_t                                             plan;
+  out_byte_t  [    CHUNK_BYTES-1:0]                  first_byte;
+  out_byte_t  [    CHUNK_BYTES-1:0]                  second_byte;
+  logic       [    CHUNK_BYTES-1:0]                  in_second;
   logic       [    STAGE_PTR_W-1:0]                  page_total;
 
   assign block = i_block[slot_r];
@@ -172,57 +208,61 @@ module bic_lz4_enc_emit
     end
   end
 
-  // prepared record, one ahead of the one being emitted. A last record that ends in a
-  // match also has the trailing literal record prepared with it.
-  assign prep_fill = (!prep_valid_r || prep_take) && i_seq_valid;
-  assign o_seq_pop = prep_fill;
-
+  // next job, taken from the one or two oldest sequences
   always_comb begin
-    tail_seq = i_seq;
-    tail_seq.lit_start = i_seq.match_end;
-    tail_seq.match_start = BLOCK_END;
-    tail_seq.match_end = BLOCK_END;
-    tail_seq.match = 1'b0;
-    tail_seq.last = 1'b1;
+    for (int k = 0; k < SEQ_PUSH; k++) begin
+      lit_len[k]   = i_seq[k].match_start - i_seq[k].lit_start;
+      match_len[k] = i_seq[k].match_end - i_seq[k].match_start;
+      form[k]      = shape(lit_len[k], match_len[k], i_seq[k].offset, i_seq[k].match);
+    end
+    pairable = (i_seq_avail == 2'd2) && i_seq[0].match && !i_seq[0].last &&
+        (SEQ_LEN_W'(lit_len[0]) + SEQ_LEN_W'(lit_len[1]) <= PAIR_LIT_MAX) &&
+        (match_len[0] <= PAIR_MATCH_MAX) && (!i_seq[1].match || (match_len[1] <= PAIR_MATCH_MAX));
+    job_new.first = form[0];
+    job_new.second = form[1];
+    job_new.read_base = POS_W'(i_seq[0].lit_start) - POS_W'(form[0].head_len);
+    job_new.gap = INDEX_W'(match_len[0] - PAIR_GAP);
+    job_new.pair = pairable;
+    job_new.last = pairable ? i_seq[1].last : i_seq[0].last;
+    job_new.total = form[0].total + (pairable ? form[1].total : '0);
   end
+
+  assign job_fill = (!job_valid_r || load) && (i_seq_avail != 2'd0);
+  assign o_seq_pop = !job_fill ? 2'd0 : pairable ? 2'd2 : 2'd1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prep_valid_r <= 1'b0;
-    end else if (prep_fill) begin
-      prep_valid_r <= 1'b1;
-    end else if (prep_take) begin
-      prep_valid_r <= 1'b0;
+      job_valid_r <= 1'b0;
+    end else if (job_fill) begin
+      job_valid_r <= 1'b1;
+    end else if (load) begin
+      job_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (prep_fill) begin
-      prep_r <= prepare(i_seq);
-      prep_tail_r <= prepare(tail_seq);
+    if (job_fill) begin
+      job_r <= job_new;
     end
   end
 
-  assign start_block = (mode_r == MODE_IDLE) && prep_valid_r && (block.index != '0 || stage_free);
+  assign start_block = (mode_r == MODE_IDLE) && job_valid_r && (block.index != '0 || stage_free);
 
-  // current record: one output cycle per 16 bytes of token, literals, offset and length
+  // current job: one output cycle per 16 bytes of token, literals, offset and length
   assign emitting = (mode_r == MODE_LZ4) && cur_valid_r;
   assign finishing = emitting && (remain_r <= SEQ_LEN_W'(CHUNK_BYTES));
-  assign load_tail = finishing && tail_next_r;
-  assign load = (mode_r == MODE_LZ4) && (!cur_valid_r || (finishing && !cur_r.last)) && prep_valid_r;
-  assign next_rec = load_tail ? tail_r : prep_r;
+  assign load = (mode_r == MODE_LZ4) && (!cur_valid_r || (finishing && !cur_r.last)) && job_valid_r;
 
   // A block whose compressed form reaches 1,024 bytes is stored raw. This can only happen
   // at its last record, because every match of four or more bytes pays for its token and
   // offset and the literal extensions of a block add at most four bytes.
-  assign go_raw = (load || load_tail) && (block_len_r + next_rec.total >= RAW_LIMIT);
+  assign go_raw = load && (block_len_r + job_r.total >= RAW_LIMIT);
   assign raw_chunk = (mode_r == MODE_RAW) && !raw_copied_r;
-  assign prep_take = load;
 
   always_comb begin
     block_done = 1'b0;
     block_len  = block_len_r;
-    if (finishing && cur_r.last && !tail_next_r) begin
+    if (finishing && cur_r.last) begin
       block_done = 1'b1;
     end
     if (mode_r == MODE_RAW && (raw_copied_r || raw_index_r == '1)) begin
@@ -237,6 +277,17 @@ module bic_lz4_enc_emit
   assign base = raw_chunk ? {raw_index_r, 4'b0000} : base_r;
   assign o_lit_re = emitting || raw_chunk;
   assign o_lit_half = {slot_r, base[POS_W-1:HALF_OFS_W]};
+
+  // bytes of the current chunk, from the first record or from the paired second one
+  always_comb begin
+    for (int q = 0; q < CHUNK_BYTES; q++) begin
+      first_byte[q] = record_byte(cur_r.first.head, cur_r.first.head_len, cur_r.first.lit,
+                                  cur_r.first.tail, done_r + SEQ_LEN_W'(q));
+      second_byte[q] = record_byte(cur_r.second.head, cur_r.second.head_len, cur_r.second.lit,
+                                   cur_r.second.tail, SEQ_LEN_W'(q) - cur_r.first.total);
+      in_second[q] = cur_r.pair && (SEQ_LEN_W'(q) >= cur_r.first.total);
+    end
+  end
 
   always_comb begin
     plan = '0;
@@ -253,20 +304,21 @@ module bic_lz4_enc_emit
     end else if (raw_chunk) begin
       plan.valid = 1'b1;
       plan.kind  = EV_CHUNK;
-      plan.done  = SEQ_LEN_W'({raw_index_r, 4'b0000});
-      plan.lit   = BLOCK_END;
-      plan.shift = base[HALF_OFS_W-1:0];
+      plan.lit   = '1;
       plan.count = CHUNK_CNT_W'(CHUNK_BYTES);
+      for (int q = 0; q < CHUNK_BYTES; q++) begin
+        plan.index[q] = INDEX_W'(base[HALF_OFS_W-1:0]) + INDEX_W'(q);
+      end
     end else if (emitting) begin
       plan.valid = 1'b1;
-      plan.kind = EV_CHUNK;
-      plan.done = done_r;
-      plan.head_len = cur_r.head_len;
-      plan.lit = cur_r.lit;
-      plan.head = cur_r.head;
-      plan.tail = cur_r.tail;
-      plan.shift = base[HALF_OFS_W-1:0];
+      plan.kind  = EV_CHUNK;
       plan.count = finishing ? CHUNK_CNT_W'(remain_r) : CHUNK_CNT_W'(CHUNK_BYTES);
+      for (int q = 0; q < CHUNK_BYTES; q++) begin
+        plan.lit[q] = in_second[q] ? second_byte[q].lit : first_byte[q].lit;
+        plan.value[q] = in_second[q] ? second_byte[q].value : first_byte[q].value;
+        plan.index[q] = INDEX_W'(base[HALF_OFS_W-1:0]) + INDEX_W'(q) +
+            (in_second[q] ? cur_r.gap : '0);
+      end
     end
   end
 
@@ -278,24 +330,17 @@ module bic_lz4_enc_emit
     end
   end
 
-  // record registers
+  // job registers
   always_ff @(posedge i_clk) begin
-    if (load || load_tail) begin
-      cur_r.lit <= next_rec.lit;
-      cur_r.last <= next_rec.last;
-      cur_r.head <= next_rec.head;
-      cur_r.head_len <= next_rec.head_len;
-      cur_r.tail <= next_rec.tail;
-      done_r <= '0;
-      remain_r <= next_rec.total;
-      base_r <= next_rec.read_base;
+    if (load) begin
+      cur_r    <= '{job_r.first, job_r.second, job_r.gap, job_r.pair, job_r.last};
+      done_r   <= '0;
+      remain_r <= job_r.total;
+      base_r   <= job_r.read_base;
     end else if (emitting) begin
       done_r   <= done_r + SEQ_LEN_W'(CHUNK_BYTES);
       remain_r <= remain_r - SEQ_LEN_W'(CHUNK_BYTES);
       base_r   <= base_r + POS_W'(CHUNK_BYTES);
-    end
-    if (load) begin
-      tail_r <= prep_tail_r;
     end
   end
 
@@ -305,7 +350,6 @@ module bic_lz4_enc_emit
       mode_r <= MODE_IDLE;
       slot_r <= 1'b0;
       cur_valid_r <= 1'b0;
-      tail_next_r <= 1'b0;
       raw_copied_r <= 1'b0;
       raw_index_r <= '0;
       stage_busy_r <= '0;
@@ -331,13 +375,11 @@ module bic_lz4_enc_emit
           if (go_raw) begin
             mode_r <= MODE_REWIND;
             cur_valid_r <= 1'b0;
-            tail_next_r <= 1'b0;
             raw_copied_r <= 1'b0;
             raw_index_r <= '0;
-          end else if (load || load_tail) begin
+          end else if (load) begin
             cur_valid_r <= 1'b1;
-            block_len_r <= block_len_r + next_rec.total;
-            tail_next_r <= next_rec.last && next_rec.match;
+            block_len_r <= block_len_r + job_r.total;
           end else if (block_done) begin
             cur_valid_r <= 1'b0;
             mode_r <= (block.index == LAST_BLOCK) ? MODE_PAGE : MODE_IDLE;
@@ -398,17 +440,7 @@ module bic_lz4_enc_emit
     logic [LINE_BYTES-1:0][7:0] lines;
     lines = i_lit_data;
     for (int q = 0; q < CHUNK_BYTES; q++) begin
-      logic [SEQ_LEN_W-1:0] index;
-      logic [SEQ_LEN_W-1:0] tail_index;
-      index = plan_r.done + SEQ_LEN_W'(q);
-      tail_index = index - SEQ_LEN_W'(plan_r.head_len) - SEQ_LEN_W'(plan_r.lit);
-      if (index < SEQ_LEN_W'(plan_r.head_len)) begin
-        o_chunk[q] = plan_r.head[index[2:0]];
-      end else if (index < SEQ_LEN_W'(plan_r.head_len) + SEQ_LEN_W'(plan_r.lit)) begin
-        o_chunk[q] = lines[{1'b0, plan_r.shift}+6'(q)];
-      end else begin
-        o_chunk[q] = (tail_index < SEQ_LEN_W'(TAIL_BYTES)) ? plan_r.tail[tail_index[2:0]] : 8'h00;
-      end
+      o_chunk[q] = plan_r.lit[q] ? lines[plan_r.index[q]] : plan_r.value[q];
     end
   end
 
@@ -428,11 +460,11 @@ module bic_lz4_enc_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stage_release |-> stage_busy_r[i_stage_slot])
   else $error("bic_lz4_enc_emit: release of a staging slot that is not in use");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_raw |-> next_rec.last)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_raw |-> job_r.last)
   else $error("bic_lz4_enc_emit: raw decision before the last record of the block");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !load_tail)
-  else $error("bic_lz4_enc_emit: two records loaded at once");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && job_r.pair |-> job_r.total <= SEQ_LEN_W'(CHUNK_BYTES))
+  else $error("bic_lz4_enc_emit: paired records overflow a chunk");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) emitting |-> remain_r != '0)
   else $error("bic_lz4_enc_emit: record overrun");

@@ -220,7 +220,7 @@ module bic_lz4_enc_match
     old_seq.match_end = end_pos;
     old_seq.offset = offset_r;
     old_seq.match = 1'b1;
-    old_seq.last = last_word;
+    old_seq.last = 1'b0;
 
     new_seq.lit_start = anchor_mid;
     new_seq.match_start = new_start;
@@ -229,7 +229,7 @@ module bic_lz4_enc_match
     new_seq.match = 1'b1;
     new_seq.last = 1'b0;
 
-    tail_seq.lit_start = anchor_r;
+    tail_seq.lit_start = anchor_mid;
     tail_seq.match_start = BLOCK_END;
     tail_seq.match_end = BLOCK_END;
     tail_seq.offset = '0;
@@ -238,7 +238,7 @@ module bic_lz4_enc_match
   end
 
   // sequences in block order, where the last word can end a match but never start one
-  // because of the start limit
+  // because of the start limit, so it pushes at most the ended match and the tail
   always_comb begin
     logic [1:0] count;
     count = '0;
@@ -251,7 +251,7 @@ module bic_lz4_enc_match
       o_seq[count] = new_seq;
       count = count + 1'b1;
     end
-    if (last_word && !on_r) begin
+    if (last_word) begin
       o_seq[count] = tail_seq;
       count = count + 1'b1;
     end

@@ -9,9 +9,9 @@ module bic_lz4_enc_seqq
     input  logic     [         1:0] i_push,
     input  enc_seq_t [SEQ_PUSH-1:0] i_seq,
     output logic                    o_room,
-    output logic                    o_valid,
-    output enc_seq_t                o_seq,
-    input  logic                    i_pop
+    output logic     [         1:0] o_avail,
+    output enc_seq_t [SEQ_PUSH-1:0] o_seq,
+    input  logic     [         1:0] i_pop
 );
 
   localparam int INDEX_W = $clog2(DEPTH);
@@ -24,10 +24,8 @@ module bic_lz4_enc_seqq
   logic [FILL_W-1:0] count_r;
   logic [FILL_W-1:0] count_nxt;
   logic room_r;
-  logic pop;
 
-  assign pop = i_pop && (count_r != '0);
-  assign count_nxt = count_r + FILL_W'(i_push) - FILL_W'(pop);
+  assign count_nxt = count_r + FILL_W'(i_push) - FILL_W'(i_pop);
 
   // room is registered for a full push, so the scan pipeline sees it from a flop
   always_ff @(posedge i_clk) begin
@@ -38,7 +36,7 @@ module bic_lz4_enc_seqq
       room_r  <= 1'b0;
     end else begin
       write_r <= write_r + INDEX_W'(i_push);
-      read_r  <= read_r + INDEX_W'(pop);
+      read_r  <= read_r + INDEX_W'(i_pop);
       count_r <= count_nxt;
       room_r  <= (count_nxt <= ROOM_LIMIT);
     end
@@ -52,9 +50,12 @@ module bic_lz4_enc_seqq
     end
   end
 
-  assign o_room  = room_r;
-  assign o_valid = (count_r != '0);
-  assign o_seq   = entry_r[read_r];
+  // the two oldest entries
+  assign o_room = room_r;
+  assign o_avail = (count_r >= FILL_W'(SEQ_PUSH)) ? 2'(SEQ_PUSH) : 2'(count_r);
+  for (genvar k = 0; k < SEQ_PUSH; k++) begin : g_head
+    assign o_seq[k] = entry_r[read_r+INDEX_W'(k)];
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push != 2'd0 |-> room_r)
@@ -63,8 +64,8 @@ module bic_lz4_enc_seqq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FILL_W'(DEPTH))
   else $error("bic_lz4_enc_seqq: overflow");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid)
-  else $error("bic_lz4_enc_seqq: pop when empty");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop <= o_avail)
+  else $error("bic_lz4_enc_seqq: pop beyond the filled entries");
 `endif
 
 endmodule
