@@ -5,6 +5,8 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -39,6 +41,32 @@ uint32_t rnd() {
 }
 
 int rnd_range(int lo, int hi) { return lo + static_cast<int>(rnd() % static_cast<uint32_t>(hi - lo + 1)); }
+
+// sequences of a stored LZ4 block, the trailing literals included
+int count_sequences(const uint8_t *stream, int size) {
+  int in = 0;
+  int count = 0;
+  while (in < size) {
+    int token = stream[in++];
+    count++;
+    int lits = token >> 4;
+    if (lits == 15) {
+      int b;
+      do {
+        b = stream[in++];
+        lits += b;
+      } while (b == 255 && in < size);
+    }
+    in += lits;
+    if (in >= size) break;
+    in += 2;
+    if ((token & 15) == 15) {
+      while (in < size && stream[in++] == 255) {
+      }
+    }
+  }
+  return count;
+}
 
 // block-format rules that liblz4's decoder does not enforce on its own
 bool check_rules(const uint8_t *stream, int size) {
@@ -208,6 +236,7 @@ class Bench {
   const std::vector<uint64_t> &done_times() const { return done_times_; }
   void clear_done_times() { done_times_.clear(); }
   Corpus &corpus(int kind) { return corpora_[kind]; }
+  long sequences(const std::string &group) { return sequences_[group]; }
   Events take_events() {
     Events e = events_;
     events_ = Events{};
@@ -453,6 +482,7 @@ class Bench {
           expect(size == BLOCK, "LZ4 block does not decode to 1,024 bytes");
           expect(size == BLOCK && std::memcmp(decoded, original, BLOCK) == 0, "decoded block differs");
           expect(check_rules(stored, len), "end-of-block rules");
+          sequences_[page->group] += count_sequences(stored, len);
         }
       }
       start += len;
@@ -480,6 +510,7 @@ class Bench {
   std::vector<int> error_frames_;
   std::vector<int> err_reports_;
   Corpus corpora_[CORPUS_KINDS];
+  std::map<std::string, long> sequences_;
   Events events_;
   bool job_valid_ = false;
   bool read_pending_ = false;
@@ -597,6 +628,17 @@ void conflict_page(int variant, uint8_t *page) {
   }
 }
 
+// runs of five or six equal bytes, each a literal and an offset-1 match, so a sequence
+// starts every 5 or 6 bytes
+void dense_page(uint8_t *page) {
+  int at = 0;
+  while (at < PAGE) {
+    int run = rnd_range(5, 6);
+    uint8_t value = static_cast<uint8_t>(rnd());
+    for (int i = 0; i < run && at < PAGE; i++) page[at++] = value;
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -687,52 +729,44 @@ int main(int argc, char **argv) {
     bench.drain(20000);
   }
 
-  // back-to-back pages for the input rate
+  // back-to-back pages for the input rate, per corpus and on dense short sequences
   bench.set_release_delay(0, 0);
   bench.set_ready_percent(80);
   bench.set_extra_delay(8);
-  bench.clear_done_times();
-  const int rate_pages = 48;
-  uint64_t rate_start = bench.cycles();
-  for (int i = 0; i < rate_pages; i++) {
-    corpus_page(1 + i % (CORPUS_KINDS - 1), 500 + i, page);
-    bench.submit("back to back", page, false);
-  }
+  const int rate_pages = 12;
+  auto measure_rate = [&](const std::string &name, const std::function<void(int, uint8_t *)> &make) {
+    bench.clear_done_times();
+    for (int i = 0; i < rate_pages; i++) {
+      make(i, page);
+      bench.submit("rate " + name, page, false);
+    }
+    bench.drain(400000);
+    const std::vector<uint64_t> &times = bench.done_times();
+    double rate = 0;
+    if (times.size() == static_cast<size_t>(rate_pages)) {
+      rate = static_cast<double>(PAGE) * (rate_pages - 1) / static_cast<double>(times.back() - times.front());
+    }
+    bool ok = rate >= 7.95;
+    long sequences = bench.sequences("rate " + name);
+    double spacing = sequences ? static_cast<double>(PAGE) * rate_pages / static_cast<double>(sequences) : 0.0;
+    std::printf("MEASURE lz4_enc input rate %-28s %.3f bytes per cycle (target 8), %.1f bytes per sequence%s\n",
+                name.c_str(), rate, spacing, ok ? "" : " MISS");
+    bench.check(ok, "input rate " + name);
+  };
   bench.take_events();
-  bench.drain(400000);
+  for (int kind = 0; kind < CORPUS_KINDS; kind++) {
+    measure_rate(corpus_name(kind), [kind](int i, uint8_t *data) { corpus_page(kind, 500 + i, data); });
+  }
   {
     Events e = bench.take_events();
     double share = e.positions ? static_cast<double>(e.dropped) / static_cast<double>(e.positions) : 0.0;
     std::printf("MEASURE lz4_enc bank conflicts drop %.1f%% of positions on the corpora\n", 100.0 * share);
   }
-  const std::vector<uint64_t> &times = bench.done_times();
-  double steady = 0;
-  double overall = 0;
-  if (times.size() == static_cast<size_t>(rate_pages)) {
-    steady = static_cast<double>(PAGE) * (rate_pages - 1) / static_cast<double>(times.back() - times.front());
-    overall = static_cast<double>(PAGE) * rate_pages / static_cast<double>(times.back() - rate_start);
-  }
-  std::printf("MEASURE lz4_enc input rate %.3f bytes per cycle between page results (target 8), %.3f from the first job\n",
-              steady, overall);
-  bench.check(steady >= 7.9, "input rate below 8 bytes per cycle");
-
-  // dense short sequences, more than one per 8 input bytes, measured only
-  bench.clear_done_times();
-  const int dense_pages = 16;
-  for (int i = 0; i < dense_pages; i++) {
-    random_bytes(page, PAGE);
-    for (int at = 64; at + 8 <= PAGE; at += 5) std::memcpy(page + at, page + (at * 7) % 56, 4);
-    bench.submit("dense sequences", page, false);
-  }
-  bench.drain(400000);
-  {
-    const std::vector<uint64_t> &dense = bench.done_times();
-    double rate = 0;
-    if (dense.size() == static_cast<size_t>(dense_pages)) {
-      rate = static_cast<double>(PAGE) * (dense_pages - 1) / static_cast<double>(dense.back() - dense.front());
-    }
-    std::printf("MEASURE lz4_enc input rate %.3f bytes per cycle on pages with a 4-byte match every 5 bytes\n", rate);
-  }
+  measure_rate("4-byte copies every 5 bytes", [](int, uint8_t *data) {
+    random_bytes(data, PAGE);
+    for (int at = 64; at + 8 <= PAGE; at += 5) std::memcpy(data + at, data + (at * 7) % 56, 4);
+  });
+  measure_rate("runs of 5 or 6 equal bytes", [](int, uint8_t *data) { dense_page(data); });
 
   // compressed size against liblz4 default, per corpus
   for (int kind = 0; kind < CORPUS_KINDS; kind++) {
