@@ -33,11 +33,13 @@ module bic_lz4_enc
     output logic                            o_idle
 );
 
-  localparam int PORT_STREAM = 0;
-  localparam int PORT_PROBE = 1;
-  localparam int PORT_CONT = PORT_PROBE + PROBES;
-  localparam int PORT_LIT = PORT_CONT + 1;
-  localparam int BUF_PORTS = PORT_LIT + 1;
+  // Each read port is a copy of the block buffer. The stream shares one with the last
+  // probe and the continuation one with the first probe, because a lost probe costs only
+  // compression. The literal reads keep their own, because every output cycle needs one.
+  localparam int PORT_SCAN = 0;
+  localparam int PORT_MATCH = 1;
+  localparam int PORT_LIT = 2;
+  localparam int BUF_PORTS = 3;
 
   logic                                          advance;
   logic                                          buf_we;
@@ -53,6 +55,8 @@ module bic_lz4_enc
   logic                                          fetch_idle;
   enc_word_t                                     word;
   logic                                          hash_busy;
+  logic                                          probe_re;
+  logic       [  BUF_HALF_W-1:0]                 probe_half;
   logic       [             1:0]                 push;
   enc_seq_t   [    SEQ_PUSH-1:0]                 seq;
   logic                                          match_busy;
@@ -106,17 +110,17 @@ module bic_lz4_enc
   );
 
   bic_lz4_enc_hash u_hash (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_advance    (advance),
-      .i_full       (full),
-      .o_stream_re  (buf_re[PORT_STREAM]),
-      .o_stream_half(buf_rhalf[PORT_STREAM]),
-      .i_stream_data(buf_rdata[PORT_STREAM]),
-      .o_probe_re   (buf_re[PORT_PROBE+:PROBES]),
-      .o_probe_half (buf_rhalf[PORT_PROBE+:PROBES]),
-      .o_word       (word),
-      .o_busy       (hash_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_advance   (advance),
+      .i_full      (full),
+      .o_scan_re   (buf_re[PORT_SCAN]),
+      .o_scan_half (buf_rhalf[PORT_SCAN]),
+      .i_scan_data (buf_rdata[PORT_SCAN]),
+      .o_probe_re  (probe_re),
+      .o_probe_half(probe_half),
+      .o_word      (word),
+      .o_busy      (hash_busy)
   );
 
   bic_lz4_enc_match u_match (
@@ -124,10 +128,12 @@ module bic_lz4_enc
       .i_rst_n     (i_rst_n),
       .i_advance   (advance),
       .i_word      (word),
-      .i_probe_data(buf_rdata[PORT_PROBE+:PROBES]),
-      .o_cont_re   (buf_re[PORT_CONT]),
-      .o_cont_half (buf_rhalf[PORT_CONT]),
-      .i_cont_data (buf_rdata[PORT_CONT]),
+      .i_probe_re  (probe_re),
+      .i_probe_half(probe_half),
+      .o_read_re   (buf_re[PORT_MATCH]),
+      .o_read_half (buf_rhalf[PORT_MATCH]),
+      .i_read_data (buf_rdata[PORT_MATCH]),
+      .i_scan_data (buf_rdata[PORT_SCAN]),
       .o_push      (push),
       .o_seq       (seq),
       .o_busy      (match_busy)

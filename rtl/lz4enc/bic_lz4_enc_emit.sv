@@ -5,9 +5,9 @@ module bic_lz4_enc_emit
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     // the two oldest sequences
-    input  logic       [               1:0]      i_seq_avail,
+    input  logic       [             1:0]      i_seq_avail,
     input  enc_seq_t   [    SEQ_PUSH-1:0]      i_seq,
-    output logic       [               1:0]      o_seq_pop,
+    output logic       [             1:0]      o_seq_pop,
     // blocks in the buffer
     input  enc_block_t [   BUF_SLOTS-1:0]      i_block,
     output logic       [   BUF_SLOTS-1:0]      o_release,
@@ -131,10 +131,10 @@ module bic_lz4_enc_emit
   endfunction
 
   // byte of a record at an output index, a literal when it comes from the window
-  function automatic out_byte_t record_byte(
-      input logic [HEAD_BYTES-1:0][7:0] head, input logic [2:0] head_len,
-      input logic [LEN_W-1:0] lit, input logic [TAIL_BYTES-1:0][7:0] tail,
-      input logic [SEQ_LEN_W-1:0] index);
+  function automatic out_byte_t record_byte(input logic [HEAD_BYTES-1:0][7:0] head,
+                                            input logic [2:0] head_len, input logic [LEN_W-1:0] lit,
+                                            input logic [TAIL_BYTES-1:0][7:0] tail,
+                                            input logic [SEQ_LEN_W-1:0] index);
     out_byte_t result;
     logic [SEQ_LEN_W-1:0] tail_index;
     tail_index = index - SEQ_LEN_W'(head_len) - SEQ_LEN_W'(lit);
@@ -179,8 +179,8 @@ module bic_lz4_enc_emit
   logic                                              load;
   logic                                              job_fill;
   logic                                              pairable;
-  logic       [       SEQ_PUSH-1:0][    LEN_W-1:0] lit_len;
-  logic       [       SEQ_PUSH-1:0][    LEN_W-1:0] match_len;
+  logic       [       SEQ_PUSH-1:0][      LEN_W-1:0] lit_len;
+  logic       [       SEQ_PUSH-1:0][      LEN_W-1:0] match_len;
   form_t      [       SEQ_PUSH-1:0]                  form;
   job_t                                              job_new;
   logic                                              go_raw;
@@ -227,7 +227,7 @@ module bic_lz4_enc_emit
     job_new.total = form[0].total + (pairable ? form[1].total : '0);
   end
 
-  assign job_fill = (!job_valid_r || load) && (i_seq_avail != 2'd0);
+  assign job_fill  = (!job_valid_r || load) && (i_seq_avail != 2'd0);
   assign o_seq_pop = !job_fill ? 2'd0 : pairable ? 2'd2 : 2'd1;
 
   always_ff @(posedge i_clk) begin
@@ -281,10 +281,20 @@ module bic_lz4_enc_emit
   // bytes of the current chunk, from the first record or from the paired second one
   always_comb begin
     for (int q = 0; q < CHUNK_BYTES; q++) begin
-      first_byte[q] = record_byte(cur_r.first.head, cur_r.first.head_len, cur_r.first.lit,
-                                  cur_r.first.tail, done_r + SEQ_LEN_W'(q));
-      second_byte[q] = record_byte(cur_r.second.head, cur_r.second.head_len, cur_r.second.lit,
-                                   cur_r.second.tail, SEQ_LEN_W'(q) - cur_r.first.total);
+      first_byte[q] = record_byte(
+        cur_r.first.head,
+        cur_r.first.head_len,
+        cur_r.first.lit,
+        cur_r.first.tail,
+        done_r + SEQ_LEN_W'(q)
+      );
+      second_byte[q] = record_byte(
+        cur_r.second.head,
+        cur_r.second.head_len,
+        cur_r.second.lit,
+        cur_r.second.tail,
+        SEQ_LEN_W'(q) - cur_r.first.total
+      );
       in_second[q] = cur_r.pair && (SEQ_LEN_W'(q) >= cur_r.first.total);
     end
   end

@@ -2,20 +2,20 @@ module bic_lz4_enc_hash
   import bic_pkg::*;
   import bic_lz4_enc_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_advance,
-    input  logic      [ BUF_SLOTS-1:0]                 i_full,
-    // stream read
-    output logic                                       o_stream_re,
-    output logic      [BUF_HALF_W-1:0]                 o_stream_half,
-    input  logic      [    DATA_W-1:0]                 i_stream_data,
-    // candidate window reads
-    output logic      [    PROBES-1:0]                 o_probe_re,
-    output logic      [    PROBES-1:0][BUF_HALF_W-1:0] o_probe_half,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_advance,
+    input  logic      [ BUF_SLOTS-1:0] i_full,
+    // stream reads, and the last candidate's window in the cycles the stream leaves free
+    output logic                       o_scan_re,
+    output logic      [BUF_HALF_W-1:0] o_scan_half,
+    input  logic      [    DATA_W-1:0] i_scan_data,
+    // first candidate's window, through the matcher
+    output logic                       o_probe_re,
+    output logic      [BUF_HALF_W-1:0] o_probe_half,
     // word toward the matcher
-    output enc_word_t                                  o_word,
-    output logic                                       o_busy
+    output enc_word_t                  o_word,
+    output logic                       o_busy
 );
 
   localparam int POSITIONS = WORD_BYTES;
@@ -34,6 +34,10 @@ module bic_lz4_enc_hash
   logic                                          next_ready;
   logic                                          produce;
   logic                                          block_end;
+  logic                                          stream_re;
+  logic      [BUF_HALF_W-1:0]                    stream_half;
+  logic                                          stream_fresh_r;
+  logic      [    DATA_W-1:0]                    window_r;
   logic      [LINE_BYTES-1:0][              7:0] lines;
 
   // stage registers: s = stream, h = hashed, c = compared
@@ -85,26 +89,43 @@ module bic_lz4_enc_hash
   logic      [    PROBES-1:0][        IDX_W-1:0] pick;
   logic                                          any_cand;
 
-  // stream: the RAM output holds the 64 bytes from the half line of the current word, so
-  // the read for the next half is issued while the last word of a half goes out
+  // stream: the window holds the 64 bytes from the half line of the current word, so the
+  // read for the next half is issued while the last word of a half goes out
   assign next_ready = i_full[!slot_r] && !scanned_r[!slot_r];
   assign produce = i_advance && run_r;
   assign block_end = produce && (word_r == LAST_WORD);
-  assign lines = i_stream_data;
 
   always_comb begin
-    o_stream_re   = 1'b0;
-    o_stream_half = {slot_r, word_r[WORD_W-1:HALF_WORD_W] + 1'b1};
+    stream_re   = 1'b0;
+    stream_half = {slot_r, word_r[WORD_W-1:HALF_WORD_W] + 1'b1};
     if (i_advance && !run_r && i_full[slot_r] && !scanned_r[slot_r]) begin
-      o_stream_re   = 1'b1;
-      o_stream_half = {slot_r, {(BUF_HALF_W - 1) {1'b0}}};
+      stream_re   = 1'b1;
+      stream_half = {slot_r, {(BUF_HALF_W - 1) {1'b0}}};
     end else if (block_end) begin
-      o_stream_re   = next_ready;
-      o_stream_half = {!slot_r, {(BUF_HALF_W - 1) {1'b0}}};
+      stream_re   = next_ready;
+      stream_half = {!slot_r, {(BUF_HALF_W - 1) {1'b0}}};
     end else if (produce && word_r[HALF_WORD_W-1:0] == '1) begin
-      o_stream_re = 1'b1;
+      stream_re = 1'b1;
     end
   end
+
+  // The probe reads of the shared port overwrite the RAM output, so the window of a
+  // stream read is kept from the cycle after the read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_fresh_r <= 1'b0;
+    end else begin
+      stream_fresh_r <= stream_re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stream_fresh_r) begin
+      window_r <= i_scan_data;
+    end
+  end
+
+  assign lines = stream_fresh_r ? i_scan_data : window_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,10 +335,12 @@ module bic_lz4_enc_hash
     any_cand = c_valid_r && (c_cand_r != '0);
   end
 
-  for (genvar p = 0; p < PROBES; p++) begin : g_probe
-    assign o_probe_re[p]   = i_advance && c_valid_r;
-    assign o_probe_half[p] = {c_slot_r, c_window_r[pick[p]][POS_W-1:HALF_OFS_W]};
-  end
+  // the stream goes first on the shared port, and the word then has no last probe
+  assign o_scan_re = stream_re || (i_advance && c_valid_r);
+  assign o_scan_half = stream_re ? stream_half :
+      {c_slot_r, c_window_r[pick[PROBE_LAST]][POS_W-1:HALF_OFS_W]};
+  assign o_probe_re = i_advance && c_valid_r;
+  assign o_probe_half = {c_slot_r, c_window_r[pick[PROBE_FIRST]][POS_W-1:HALF_OFS_W]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -329,10 +352,11 @@ module bic_lz4_enc_hash
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      p_word_r.slot  <= c_slot_r;
-      p_word_r.word  <= c_word_r;
+      p_word_r.slot <= c_slot_r;
+      p_word_r.word <= c_word_r;
       p_word_r.bytes <= c_bytes_r;
-      p_word_r.cand  <= any_cand;
+      p_word_r.cand <= any_cand;
+      p_word_r.last_ok <= !stream_re;
       for (int p = 0; p < PROBES; p++) begin
         p_word_r.probe[p].index  <= pick[p];
         p_word_r.probe[p].offset <= c_offset_r[pick[p]];

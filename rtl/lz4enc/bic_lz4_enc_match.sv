@@ -2,25 +2,29 @@ module bic_lz4_enc_match
   import bic_pkg::*;
   import bic_lz4_enc_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_advance,
-    input  enc_word_t                              i_word,
-    // candidate windows, read by the hash pipeline one cycle earlier
-    input  logic      [    PROBES-1:0][DATA_W-1:0] i_probe_data,
-    // continuation window
-    output logic                                   o_cont_re,
-    output logic      [BUF_HALF_W-1:0]             o_cont_half,
-    input  logic      [    DATA_W-1:0]             i_cont_data,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_advance,
+    input  enc_word_t                  i_word,
+    // first candidate's window requested by the hash pipeline
+    input  logic                       i_probe_re,
+    input  logic      [BUF_HALF_W-1:0] i_probe_half,
+    // port shared by that window and the continuation window, which goes first
+    output logic                       o_read_re,
+    output logic      [BUF_HALF_W-1:0] o_read_half,
+    input  logic      [    DATA_W-1:0] i_read_data,
+    // last candidate's window, on the port of the stream
+    input  logic      [    DATA_W-1:0] i_scan_data,
     // sequences, at most two per word
-    output logic      [           1:0]             o_push,
-    output enc_seq_t  [  SEQ_PUSH-1:0]             o_seq,
-    output logic                                   o_busy
+    output logic      [           1:0] o_push,
+    output enc_seq_t  [  SEQ_PUSH-1:0] o_seq,
+    output logic                       o_busy
 );
 
   localparam int IDX_W = $clog2(WORD_BYTES);
   localparam int BACK_W = $clog2(2 * WORD_BYTES + 1);
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(BLOCK_WORDS - 1);
+  localparam logic [WORD_W-1:0] CONT_WORD_MAX = WORD_W'(BLOCK_WORDS - 2);
   localparam logic signed [WINDOW_W-1:0] END_LIMIT = WINDOW_W'(MATCH_END_MAX);
   localparam logic [POS_W:0] BLOCK_END = (POS_W + 1)'(BLOCK_BYTES);
 
@@ -80,15 +84,28 @@ module bic_lz4_enc_match
   logic                                             begin_next;
   logic     [        POS_W:0]                       next_start;
   logic     [      POS_W-1:0]                       cont_start;
+  logic                                             cont_re;
+  logic                                             cont_took_r;
+  logic     [     PROBES-1:0][     DATA_W-1:0]      probe_data;
+  logic                                             first_ok;
+  logic     [     PROBES-1:0]                       probe_from;
 
-  assign cont_lines = i_cont_data;
+  assign cont_lines = i_read_data;
+  assign probe_data[PROBE_FIRST] = i_read_data;
+  assign probe_data[PROBE_LAST] = i_scan_data;
+
+  // A probe whose port was taken stands in for the other, and a word with neither has no
+  // candidate. Backward extension from the next word recovers most of a match lost this way.
+  assign first_ok = !cont_took_r;
+  assign probe_from[PROBE_FIRST] = first_ok ? 1'(PROBE_FIRST) : 1'(PROBE_LAST);
+  assign probe_from[PROBE_LAST] = i_word.last_ok ? 1'(PROBE_LAST) : 1'(PROBE_FIRST);
 
   // compare stage
   always_comb begin
     current = {i_word.bytes, prev_word_r};
     for (int p = 0; p < PROBES; p++) begin
       logic [LINE_BYTES-1:0][7:0] lines;
-      lines = i_probe_data[p];
+      lines = probe_data[p];
       for (int j = 0; j < PROBE_BYTES; j++) begin
         logic signed [WINDOW_W-1:0] source;
         logic signed [WINDOW_W-1:0] target;
@@ -118,13 +135,13 @@ module bic_lz4_enc_match
     if (i_advance) begin
       x_slot_r <= i_word.slot;
       x_word_r <= i_word.word;
-      x_cand_r <= i_word.cand;
+      x_cand_r <= i_word.cand && (first_ok || i_word.last_ok);
       for (int p = 0; p < PROBES; p++) begin
-        x_index_r[p]  <= i_word.probe[p].index;
-        x_offset_r[p] <= i_word.probe[p].offset;
+        x_index_r[p]    <= i_word.probe[probe_from[p]].index;
+        x_offset_r[p]   <= i_word.probe[probe_from[p]].offset;
+        x_probe_eq_r[p] <= probe_eq[probe_from[p]];
       end
-      x_probe_eq_r <= probe_eq;
-      x_cont_eq_r  <= cont_eq;
+      x_cont_eq_r <= cont_eq;
       if (i_word.valid) begin
         prev_word_r <= i_word.bytes[WORD_BYTES-1:0];
       end
@@ -303,13 +320,25 @@ module bic_lz4_enc_match
   end
 
   // the continuation window is read for the word two ahead of this one
-  assign cont_start  = {x_word_r, 3'b000} + POS_W'(2 * WORD_BYTES) - offset_r;
-  assign o_cont_re   = i_advance && x_valid_r && on_r;
-  assign o_cont_half = {x_slot_r, cont_start[POS_W-1:HALF_OFS_W]};
+  assign cont_start = {x_word_r, 3'b000} + POS_W'(2 * WORD_BYTES) - offset_r;
+  // no continuation read for a match already known to end before the word it would serve,
+  // or for a word past the block, so the first probe keeps its port
+  assign cont_re = i_advance && x_valid_r && on_r && !ended && (x_word_r < CONT_WORD_MAX) &&
+      ((age_r != AGE_ONE) || (&save_two_r));
+  assign o_read_re = cont_re || i_probe_re;
+  assign o_read_half = cont_re ? {x_slot_r, cont_start[POS_W-1:HALF_OFS_W]} : i_probe_half;
 
   always_ff @(posedge i_clk) begin
-    if (o_cont_re) begin
+    if (cont_re) begin
       cont_ofs_r <= cont_start[HALF_OFS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cont_took_r <= 1'b0;
+    end else if (i_advance) begin
+      cont_took_r <= cont_re;
     end
   end
 

@@ -93,6 +93,7 @@ package bic_lz4_enc_pkg;
     logic [WORD_W-1:0]          word;
     logic [SCAN_BYTES-1:0][7:0] bytes;
     logic                       cand;
+    logic                       last_ok;
     enc_probe_t [PROBES-1:0]    probe;
   } enc_word_t;
 

@@ -51,7 +51,7 @@ module bic_lz4_enc_seqq
   end
 
   // the two oldest entries
-  assign o_room = room_r;
+  assign o_room  = room_r;
   assign o_avail = (count_r >= FILL_W'(SEQ_PUSH)) ? 2'(SEQ_PUSH) : 2'(count_r);
   for (genvar k = 0; k < SEQ_PUSH; k++) begin : g_head
     assign o_seq[k] = entry_r[read_r+INDEX_W'(k)];
