@@ -10,6 +10,7 @@ module bic_policy_scan
     input  logic         [     HOT_W-1:0] i_demote_thresh,
     input  logic         [   EPOCH_W-1:0] i_epoch,
     input  logic                          i_active,
+    input  logic                          i_cap_zero,
     output logic                          o_rd_req_valid,
     output mem_req_t                      o_rd_req,
     input  logic                          i_rd_req_ready,
@@ -153,13 +154,13 @@ module bic_policy_scan
     end
   end
 
-  // hot, not marked incompressible, cool enough, and inside the host space
+  // hot, no migration state, cool enough, and inside the host space
   always_comb begin
     for (int k = 0; k < ENTRIES_PER_LINE; k++) begin
       logic [PAGE_CNT_W-1:0] page;
       page = {1'b0, line_page_r[decode_slot_r], 2'(k)};
       decode_mask[k] = (decode_entry_r[k].tier == TIER_HOT) &&
-          (decode_entry_r[k].mig != MIG_INCOMPRESSIBLE) &&
+          (decode_entry_r[k].mig == MIG_NONE) &&
           (hot_decay(decode_entry_r[k].hot, decode_entry_r[k].epoch, i_epoch) <= i_demote_thresh) &&
           (page < i_host_pages);
     end
@@ -240,10 +241,15 @@ module bic_policy_scan
     end
   end
 
+  // a read still waiting when the cap drops to zero finishes in the host class
   assign o_rd_req_valid = req_valid_r;
-  assign o_rd_req = req_r;
+
+  always_comb begin
+    o_rd_req = req_r;
+    o_rd_req.cls = i_cap_zero ? CLS_HOST : CLS_MIG;
+  end
   assign o_demote_valid = demote_valid_r;
-  assign o_demote_page = demote_page_r;
+  assign o_demote_page  = demote_page_r;
 
   always_comb begin
     o_idle = !req_valid_r && !decode_valid_r;
@@ -255,7 +261,7 @@ module bic_policy_scan
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_valid && !i_rd_req_ready |=>
                    o_rd_req_valid && $stable(
-      o_rd_req
+      req_r
   ))
   else $error("bic_policy_scan: read request withdrawn");
 

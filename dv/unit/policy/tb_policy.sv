@@ -255,6 +255,11 @@ module tb_policy;
     return hot;
   endfunction
 
+  // scanner reads are migration class, and host class while the cap is zero
+  function automatic mem_class_e scan_class();
+    return (!cfg.cap_unlimited && cfg.cap_beats == 0) ? CLS_HOST : CLS_MIG;
+  endfunction
+
   function automatic void scan_expect(int line, bit err);
     if (err || !scan_collect) return;
     for (int k = 0; k < 4; k++) begin
@@ -262,7 +267,7 @@ module tb_policy;
       logic [ENTRY_W-1:0] entry;
       page  = line * 4 + k;
       entry = meta_mem.exists(page) ? meta_mem[page] : '0;
-      if (page < int'(cfg.host_pages) && entry[1:0] == 2'd1 && entry[3:2] != 2'd1 && tb_decay(
+      if (page < int'(cfg.host_pages) && entry[1:0] == 2'd1 && entry[3:2] == 2'd0 && tb_decay(
               int'(entry[89:84]), int'(entry[105:90]), int'(epoch)
           ) <= int'(cfg.demote_thresh)) begin
         scan_expected.push_back(page);
@@ -276,7 +281,7 @@ module tb_policy;
       int line;
       base = longint'(cfg.meta_base) * 512;
       line = int'((longint'(rd_req.addr) - base) / 64);
-      if (rd_req.len != 0 || rd_req.cls != CLS_MIG || rd_req.addr[5:0] != 0 ||
+      if (rd_req.len != 0 || rd_req.cls != scan_class() || rd_req.addr[5:0] != 0 ||
           line != scan_expect_line) begin
         scan_errors++;
         $display("ERROR scan request line %0d expected %0d len %0d cls %0d", line,
@@ -931,6 +936,205 @@ module tb_policy;
     result("scan_epochs_errors", errors);
   endtask
 
+  // each condition that closes the policy, applied and then lifted
+  task automatic close_policy(input int condition, input bit close);
+    case (condition)
+      0: cfg.enable = !close;
+      1: cfg.fatal = close;
+      2: begin
+        cfg.cap_unlimited = !close;
+        cfg.cap_beats = close ? 16'd0 : 16'd4;
+      end
+      3: ext_free = close ? 28'd10 : 28'd500;
+      default: begin
+      end
+    endcase
+  endtask
+
+  // an offer waiting for the engine is hidden from the cycle its gate closes
+  task automatic test_offer_hold();
+    int errors;
+    int offers;
+    errors = 0;
+    base_config();
+    clear_all();
+    cfg.promote_thresh = 6'd5;
+    m_thresh = 5;
+    frame_free = 1000;
+    promo_ready_pct = 0;
+    step(2);
+    hint(900, 9);
+    step(SETTLE);
+    if (!promo_valid || promo_page != PAGE_W'(900)) begin
+      $display("ERROR hold no offer for page 900");
+      errors++;
+    end
+    for (int condition = 0; condition < 5; condition++) begin
+      offers = seen_offers.size();
+      case (condition)
+        3: frame_free = 100;
+        4: begin
+          cfg.frame_reserve = 28'd300;
+          frame_free = 250;
+        end
+        default: close_policy(condition, 1);
+      endcase
+      promo_ready_pct = 100;
+      #1;
+      for (int i = 0; i < 20; i++) begin
+        if (promo_valid) begin
+          $display("ERROR hold offer shown while closed by condition %0d", condition);
+          errors++;
+          break;
+        end
+        step();
+      end
+      if (seen_offers.size() != offers) begin
+        $display("ERROR hold offer taken while closed by condition %0d", condition);
+        errors++;
+      end
+      promo_ready_pct = 0;
+      step();
+      close_policy(condition, 0);
+      cfg.frame_reserve = 28'd50;
+      frame_free = 1000;
+      #1;
+      if (!promo_valid || promo_page != PAGE_W'(900)) begin
+        $display("ERROR hold offer not shown again after condition %0d", condition);
+        errors++;
+      end
+    end
+    promo_ready_pct = 100;
+    step(2);
+    if (seen_offers.size() != 1 || seen_offers[0] != 900) begin
+      $display("ERROR hold %0d offers taken", seen_offers.size());
+      errors++;
+    end
+    send_done(900);
+    step(SETTLE);
+    if (!idle || promo_valid) begin
+      $display("ERROR hold not idle after the done");
+      errors++;
+    end
+    result("offer_hidden_while_closed", errors);
+  endtask
+
+  // the same for a demotion offer, and the frame watermarks close it too
+  task automatic test_demote_hold();
+    int errors;
+    int taken;
+    int page;
+    errors = 0;
+    base_config();
+    clear_all();
+    fill_meta();
+    ext_free = 500;
+    scan_collect = 0;
+    scan_err_pct = 0;
+    rd_ready_pct = 100;
+    demote_ready_pct = 0;
+    seen_demotes.delete();
+    frame_free = 80;
+    for (int i = 0; i < 2000 && !demote_valid; i++) step();
+    page = int'(demote_page);
+    if (!demote_valid) begin
+      $display("ERROR demote hold no offer");
+      errors++;
+    end
+    for (int condition = 0; condition < 5; condition++) begin
+      taken = seen_demotes.size();
+      if (condition == 4) frame_free = 200;
+      else close_policy(condition, 1);
+      demote_ready_pct = 100;
+      #1;
+      for (int i = 0; i < 20; i++) begin
+        if (demote_valid) begin
+          $display("ERROR demote hold offer shown while closed by condition %0d", condition);
+          errors++;
+          break;
+        end
+        step();
+      end
+      if (seen_demotes.size() != taken) begin
+        $display("ERROR demote hold offer taken while closed by condition %0d", condition);
+        errors++;
+      end
+      demote_ready_pct = 0;
+      step();
+      close_policy(condition, 0);
+      frame_free = 80;
+      #1;
+      if (!demote_valid || int'(demote_page) != page) begin
+        $display("ERROR demote hold offer of page %0d not shown again after condition %0d", page,
+                 condition);
+        errors++;
+      end
+    end
+    demote_ready_pct = 100;
+    step(2);
+    if (seen_demotes.size() == 0 || seen_demotes[0] != page) begin
+      $display("ERROR demote hold offer not taken after the gates opened");
+      errors++;
+    end
+    frame_free = 500;
+    step(3);
+    while (scan_pending.size() != 0) step();
+    step(20);
+    if (!idle || demote_valid) begin
+      $display("ERROR demote hold not idle");
+      errors++;
+    end
+    result("demote_hidden_while_closed", errors);
+  endtask
+
+  // a scan read waiting when the cap drops to zero goes out in the host class
+  task automatic test_scan_cap_class();
+    int errors;
+    int lines;
+    errors = 0;
+    base_config();
+    clear_all();
+    fill_meta();
+    ext_free = 500;
+    scan_collect = 0;
+    scan_err_pct = 0;
+    scan_errors = 0;
+    cfg.cap_unlimited = 1'b0;
+    cfg.cap_beats = 16'd4;
+    rd_ready_pct = 0;
+    frame_free = 80;
+    for (int i = 0; i < 100 && !rd_req_valid; i++) step();
+    if (!rd_req_valid || rd_req.cls != CLS_MIG) begin
+      $display("ERROR cap class no migration class read waiting");
+      errors++;
+    end
+    cfg.cap_beats = 16'd0;
+    #1;
+    if (!rd_req_valid || rd_req.cls != CLS_HOST) begin
+      $display("ERROR cap class waiting read not in the host class at cap zero");
+      errors++;
+    end
+    step(10);
+    rd_ready_pct = 100;
+    count_lines(60, lines);
+    if (lines != 1) begin
+      $display("ERROR cap class %0d reads at cap zero, expected the waiting one", lines);
+      errors++;
+    end
+    cfg.cap_beats = 16'd4;
+    count_lines(60, lines);
+    if (lines < 10) begin
+      $display("ERROR cap class scan did not resume");
+      errors++;
+    end
+    frame_free = 500;
+    step(3);
+    while (scan_pending.size() != 0) step();
+    step(20);
+    errors += scan_errors;
+    result("scan_cap_zero_class", errors);
+  endtask
+
   // reset under traffic of both parts, then the rules from an empty table
   task automatic test_reset();
     int errors;
@@ -1045,6 +1249,9 @@ module tb_policy;
     test_scan_decode();
     test_scan_watermarks();
     test_scan_epochs();
+    test_offer_hold();
+    test_demote_hold();
+    test_scan_cap_class();
     test_reset();
 
     $display("%0d passed, %0d failed", passed, failed);
