@@ -334,6 +334,35 @@ the four stored lengths and flags for an all-zero page and a page over 3 KB. The
 lines are read back through a line read port and the slot is released by the migration
 engine.
 
+The block buffer has three read ports. Each is a copy of the 2 KB buffer in two half-line
+RAMs, so a read returns 64 bytes from any 32-byte boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Readers, first one first
+   * - scan
+     - the word stream (one half line every four words, held in a register), the window
+       of the last candidate of a word
+   * - match
+     - the continuation of a running match, the window of the first candidate of a word
+   * - literal
+     - the output stage
+
+A probe that loses its port is replaced by the other probe of the word, and a word that
+loses both has no candidate, so sharing costs compression but never rate. A match whose
+end is already known does not read its continuation. The output stage reads a literal
+window in every output cycle and therefore keeps its own copy.
+
+The matcher pushes up to two sequences per word and pushes the trailing literals of a
+block as a sequence of their own. The output stage writes 16 bytes per cycle. It takes
+the two oldest sequences in one cycle when the first is not the end of its block, their
+literal runs add up to at most 10 bytes and neither match is longer than 18 bytes. The
+pair then has no extension bytes, fits in 16 bytes, and has all its literals in the
+window read for the first record, so the stage takes as many sequences per cycle as the
+matcher pushes per word.
+
 Hotness and policy
 ~~~~~~~~~~~~~~~~~~
 
@@ -345,6 +374,15 @@ registered stages and masks every slot written since it started, so its result i
 a current slot. Pages whose count reaches the promotion threshold are queued in crossing
 order and offered to the migration engine while free frames are above the higher of the
 reserve and the low watermark. The demotion scanner reads metadata lines from DRAM with a
-wrapping cursor while free frames are below the low watermark and until they reach the
-high watermark, decays each hot entry's count to the current epoch and offers hot pages at
-or below the demotion threshold.
+wrapping cursor over the host pages while free frames are below the low watermark and
+until they reach the high watermark. It decays each hot entry's count to the current epoch
+with ``hot_decay`` and offers hot pages with ``MIG`` none whose decayed count is at or
+below the demotion threshold.
+
+Both kinds of migration need the block enabled, out of the fatal state and a nonzero cap.
+Demotions also need more free 3 KB extents than ``EXT_LOW_WM``. The units act on these
+gates one cycle late, so an offer already made is held in its register and withdrawn from
+``o_promo_valid`` or ``o_demote_valid`` in any cycle in which its gate is closed. It is
+offered again with the same page when the gate opens. A scan read that waits for the
+memory port when the cap drops to zero is sent in the host class, so it cannot wait
+forever.

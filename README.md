@@ -101,8 +101,8 @@ from Debian's `rumur`.
 | hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
-| compressor input rate over back-to-back pages | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
-| compressed size against liblz4 default, per corpus | at most 1.15 | 1.000 to 1.062 | `make test` (unit lz4_enc) |
+| compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
+| compressed size against liblz4 default, per corpus | at most 1.15 | 1.000 to 1.072 | `make test` (unit lz4_enc) |
 | decompressor output rate, corpus blocks | 16 B per cycle | 12.2 to 14.2 | `make test` (unit lz4_dec) |
 | cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
@@ -128,9 +128,6 @@ bytes per cycle in steady state.
 - A block made only of 4-byte matches decodes at 7.6 bytes per cycle, 179.5 cycles from
   job submission to the last line in the unit testbench (the architecture expected about
   170 and named this case a known limit).
-- The compressor runs below 8 input bytes per cycle (7.3 to 7.6) on data with more than
-  one sequence per 8 input bytes, because its output stage takes one sequence per cycle.
-  The corpora run at 8.0.
 - Timing has been checked only before placement, on a tree older than the last host port
   changes, and without the LZ4 and policy units. The narrowest margins are the
   combinational path from the AR inputs to `o_host_arready` and into the hazard table, and
