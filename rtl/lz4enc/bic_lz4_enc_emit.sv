@@ -39,8 +39,9 @@ module bic_lz4_enc_emit
   localparam logic [STAGE_PTR_W-1:0] STAGE_LIMIT = STAGE_PTR_W'(STAGE_BYTES);
 
   // Two records share one output cycle when neither has extension bytes and both fit in a
-  // chunk. Their literals then lie within 60 bytes of the first record's read base, so one
-  // literal window serves both.
+  // chunk. The literals of both then lie in the 64-byte window read for the first, and a
+  // chunk byte of the second reads the window at its own index plus the first match length
+  // less 3.
   localparam logic [SEQ_LEN_W-1:0] PAIR_LIT_MAX = SEQ_LEN_W'(CHUNK_BYTES - 6);
   localparam logic [LEN_W-1:0] PAIR_MATCH_MAX = LEN_W'(KEY_BYTES + 14);
   localparam logic [LEN_W-1:0] PAIR_GAP = LEN_W'(3);
