@@ -93,7 +93,8 @@ Limits, errors and mode changes
      - INIT, FLUSH and allocator traffic are host class. A cap of zero stops new policy
        migrations while those in flight finish in the host class. Policy migrations pin
        at most two ways of a set, host-triggered ones a third.
-     - top: ``cap_zero``; metadata cache unit: ``pin_limits``
+     - top: ``cap_zero``; metadata cache unit: ``pin_limits``; policy unit:
+       ``scan_cap_zero_class``
    * - L4
      - INIT during a promotion resets the bump pointer while the promotion still holds a
        frame from it, so the frame is later given to a second page.
@@ -135,7 +136,8 @@ Budgets
        reaches 6.5 input bytes per cycle.
      - target missed
      - A 2 KB ping-pong block buffer and hash valid bits in flops.
-     - compressor unit: input rate over back-to-back pages printed (8.0 bytes per cycle)
+     - compressor unit: input rate over back-to-back pages of each corpus and of dense
+       sequences, checked at 8.0 bytes per cycle
    * - B3
      - A raw block starting at extent byte 300 covers 17 beats and can never fit a 16-beat
        input slot, and a 3 KB extent at 0xA00 crosses a DRAM 4 KB boundary.

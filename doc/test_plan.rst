@@ -78,10 +78,12 @@ Unit tests
        rate per corpus
    * - LZ4 compressor
      - every block decoded by liblz4, raw fallback, all-zero and over-3 KB pages, end of
-       block rules, bank conflicts, reset, input rate and size against liblz4
+       block rules, bank conflicts, reset, input rate per corpus and on a sequence every 5
+       or 6 bytes, size against liblz4
    * - policy
      - candidate table against an exact model, minimum replacement, crossing order,
-       watermarks of the scanner, line decoding and wrap, reset
+       watermarks of the scanner, line decoding and wrap, offers withheld while each gate
+       is closed, a waiting scan read at cap zero, reset
 
 Planned tests
 -------------
