@@ -158,8 +158,13 @@ struct Events {
 
 class Bench {
  public:
+  // the clock starts low, so the first cycle has a rising edge that samples reset
   explicit Bench(VerilatedContext *context)
-      : context_(context), top_(new Vbic_lz4_enc{context}), dram_(DRAM_PAGES * PAGE) {}
+      : context_(context), top_(new Vbic_lz4_enc{context}), dram_(DRAM_PAGES * PAGE) {
+    top_->i_clk = 0;
+    top_->i_rst_n = 0;
+    top_->eval();
+  }
 
   ~Bench() { top_->final(); }
 
