@@ -344,7 +344,9 @@ RAMs, so a read returns 64 bytes from any 32-byte boundary.
      - Readers, first one first
    * - scan
      - the word stream (one half line every four words, held in a register), the window
-       of the last candidate of a word
+       of the last candidate of a word; the stream reads the next half line ahead in a
+       cycle whose word has at most one candidate and takes the port from the last probe
+       only on the last word of a half
    * - match
      - the continuation of a running match, the window of the first candidate of a word
    * - literal

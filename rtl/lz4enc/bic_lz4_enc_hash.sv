@@ -36,8 +36,20 @@ module bic_lz4_enc_hash
   logic                                          block_end;
   logic                                          stream_re;
   logic      [BUF_HALF_W-1:0]                    stream_half;
+  logic                                          start;
+  logic                                          half_end;
+  logic                                          last_half;
+  logic      [BUF_HALF_W-1:0]                    ahead_half;
+  logic                                          ahead_want;
+  logic                                          last_free;
+  logic                                          ahead_early;
+  logic                                          ahead_late;
+  logic                                          next_window;
   logic                                          stream_fresh_r;
+  logic                                          ahead_fresh_r;
+  logic                                          ahead_valid_r;
   logic      [    DATA_W-1:0]                    window_r;
+  logic      [    DATA_W-1:0]                    ahead_r;
   logic      [LINE_BYTES-1:0][              7:0] lines;
 
   // stage registers: s = stream, h = hashed, c = compared
@@ -89,39 +101,54 @@ module bic_lz4_enc_hash
   logic      [    PROBES-1:0][        IDX_W-1:0] pick;
   logic                                          any_cand;
 
-  // stream: the window holds the 64 bytes from the half line of the current word, so the
-  // read for the next half is issued while the last word of a half goes out
+  // stream: the window holds the 64 bytes from the half line of the current word, and the
+  // next half is read ahead into a second window
   assign next_ready = i_full[!slot_r] && !scanned_r[!slot_r];
   assign produce = i_advance && run_r;
   assign block_end = produce && (word_r == LAST_WORD);
+  assign start = i_advance && !run_r && i_full[slot_r] && !scanned_r[slot_r];
+  assign half_end = (word_r[HALF_WORD_W-1:0] == '1);
+  assign last_half = (word_r[WORD_W-1:HALF_WORD_W] == '1);
+  assign ahead_half = last_half ? {!slot_r, {(BUF_HALF_W - 1) {1'b0}}} :
+      {slot_r, word_r[WORD_W-1:HALF_WORD_W] + 1'b1};
+  assign ahead_want = produce && (!last_half || next_ready) && !ahead_valid_r && !ahead_fresh_r;
 
-  always_comb begin
-    stream_re   = 1'b0;
-    stream_half = {slot_r, word_r[WORD_W-1:HALF_WORD_W] + 1'b1};
-    if (i_advance && !run_r && i_full[slot_r] && !scanned_r[slot_r]) begin
-      stream_re   = 1'b1;
-      stream_half = {slot_r, {(BUF_HALF_W - 1) {1'b0}}};
-    end else if (block_end) begin
-      stream_re   = next_ready;
-      stream_half = {!slot_r, {(BUF_HALF_W - 1) {1'b0}}};
-    end else if (produce && word_r[HALF_WORD_W-1:0] == '1) begin
-      stream_re = 1'b1;
-    end
-  end
+  // The stream shares its port with the last probe. It reads ahead in a cycle whose word
+  // has at most one candidate, where the last probe repeats the first, and takes the port
+  // from the last probe only on the last word of a half.
+  assign last_free = !c_valid_r || (pick[PROBE_LAST] == pick[PROBE_FIRST]);
+  assign ahead_early = ahead_want && !half_end && last_free;
+  assign ahead_late = ahead_want && half_end;
+  assign stream_re = start || ahead_early || ahead_late;
+  assign stream_half = start ? {slot_r, {(BUF_HALF_W - 1) {1'b0}}} : ahead_half;
+  assign next_window = produce && half_end && (ahead_valid_r || ahead_fresh_r);
 
-  // The probe reads of the shared port overwrite the RAM output, so the window of a
-  // stream read is kept from the cycle after the read.
+  // the RAM output changes with every probe read, so each window is kept from the cycle
+  // after its read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stream_fresh_r <= 1'b0;
+      ahead_fresh_r  <= 1'b0;
+      ahead_valid_r  <= 1'b0;
     end else begin
-      stream_fresh_r <= stream_re;
+      stream_fresh_r <= start || ahead_late;
+      ahead_fresh_r  <= ahead_early;
+      if (next_window) begin
+        ahead_valid_r <= 1'b0;
+      end else if (ahead_fresh_r) begin
+        ahead_valid_r <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (stream_fresh_r) begin
       window_r <= i_scan_data;
+    end else if (next_window) begin
+      window_r <= ahead_valid_r ? ahead_r : i_scan_data;
+    end
+    if (ahead_fresh_r) begin
+      ahead_r <= i_scan_data;
     end
   end
 
@@ -139,7 +166,7 @@ module bic_lz4_enc_hash
           scanned_r[s] <= 1'b0;
         end
       end
-      if (i_advance && !run_r && i_full[slot_r] && !scanned_r[slot_r]) begin
+      if (start) begin
         run_r  <= 1'b1;
         word_r <= '0;
       end else if (block_end) begin
@@ -371,6 +398,9 @@ module bic_lz4_enc_hash
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r |-> i_full[slot_r])
   else $error("bic_lz4_enc_hash: streaming a slot that is not full");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) produce && half_end && (!last_half || next_ready) |-> next_window || ahead_late)
+  else $error("bic_lz4_enc_hash: next half line neither read ahead nor read now");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) h_valid_r && i_advance |-> ((hit & ~h_lookup_r) == '0))
   else $error("bic_lz4_enc_hash: hit without a lookup");

@@ -102,7 +102,7 @@ from Debian's `rumur`.
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
-| compressed size against liblz4 default, per corpus | at most 1.15 | 1.000 to 1.072 | `make test` (unit lz4_enc) |
+| compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | decompressor output rate, corpus blocks | 16 B per cycle | 12.2 to 14.2 | `make test` (unit lz4_dec) |
 | cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
