@@ -25,6 +25,8 @@ rtl/meta/bic_meta_hot.sv
 rtl/meta/bic_meta_mshr.sv
 rtl/meta/bic_meta_wb.sv
 rtl/meta/bic_meta_fill.sv
+rtl/meta/bic_meta_flush.sv
+rtl/meta/bic_meta_decide.sv
 rtl/meta/bic_meta_cache.sv
 rtl/mem/bic_mem_arb.sv
 rtl/mem/bic_mem_ids.sv
@@ -43,6 +45,7 @@ rtl/lz4dec/bic_lz4_dec_exec.sv
 rtl/lz4dec/bic_lz4_dec_out.sv
 rtl/lz4dec/bic_lz4_dec.sv
 rtl/csr/bic_csr_init.sv
+rtl/csr/bic_csr_cmd.sv
 rtl/csr/bic_csr_log.sv
 rtl/csr/bic_csr.sv
 rtl/top/bic_top.sv
