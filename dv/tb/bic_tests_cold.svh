@@ -1,7 +1,6 @@
   // cold pages
 
   localparam int CAUSE_STREAM = 7;
-  localparam int STAT_DECODE_OUT = 18;
   localparam int STAT_DECODE_ERROR = 19;
 
   longint unsigned cold_pages[$];
