@@ -64,6 +64,8 @@ FORCE:
 
 $(SIM): $(BUILD)/design_list.txt $(MODEL_LIB) $(TB_DEPS) $(shell grep -E '\.s?vh?$$' ../$(DESIGN_F) 2>/dev/null | sed 's|^|../|') ../$(DESIGN_F)
 	@mkdir -p $(BUILD)
+	@# verilator's own make does not see a changed model library, so the old binary is removed to force the link
+	@rm -f $@
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(DESIGN_F) $(TB_SRC) -LDFLAGS "$(MODEL_LIB) -llz4 -lm" > $(BUILD)/build.log 2>&1 || \
 		{ rm -f $(SIM); tail -40 $(BUILD)/build.log; exit 1; }
 

@@ -209,7 +209,7 @@ static void decode(const uint8_t *raw, entry_t *entry) {
   entry->cls = (unsigned)bits(raw, 4, 3);
   entry->loc = (uint32_t)bits(raw, 8, 27);
   for (int k = 0; k < 4; k++) entry->len[k] = (unsigned)bits(raw, 40 + 11 * k, 11);
-  entry->reserved_bit = bits(raw, 7, 1) || bits(raw, 35, 5) || bits(raw, 98, 30);
+  entry->reserved_bit = bits(raw, 7, 1) || bits(raw, 35, 5) || bits(raw, 106, 22);
 }
 
 static const unsigned class_bytes[5] = {512, 1024, 1536, 2048, 3072};
@@ -294,7 +294,10 @@ int bm_check_dram(int strict_tier) {
     decode(&line[addr & 63], &e);
     const char *why = entry_error(&e);
     if (why) {
-      report(&errors, "page %llu entry invalid (%s)", (unsigned long long)page, why);
+      const uint8_t *raw = &line[addr & 63];
+      report(&errors, "page %llu entry invalid (%s), bytes 15 to 0: %02x%02x%02x%02x %02x%02x%02x%02x %02x%02x%02x%02x "
+             "%02x%02x%02x%02x", (unsigned long long)page, why, raw[15], raw[14], raw[13], raw[12], raw[11], raw[10],
+             raw[9], raw[8], raw[7], raw[6], raw[5], raw[4], raw[3], raw[2], raw[1], raw[0]);
       continue;
     }
     if (strict_tier && e.tier != model.tier[page])
