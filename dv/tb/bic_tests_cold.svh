@@ -223,10 +223,12 @@
   // every corruption kind answered with SLVERR and zero data on every beat, logged, with other traffic moving
   task automatic cold_stream_error();
     int blocks[$];
+    longint unsigned good_pages[$];
     bit background_done;
     cold_start(1024, 64, 48);
     preload_corrupt(300, 1, blocks);
     preload_corpora(100, 5);
+    for (int i = blocks.size(); i < cold_pages.size(); i++) good_pages.push_back(cold_pages[i]);
     for (int page = 10; page < 14; page++) write_now(line_addr(page, 0), 63, BURST_INCR, 0);
     quiet_knobs();
     apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_DECODE);
@@ -237,7 +239,7 @@
         for (int i = 0; i < 1500 && !stop_requested; i++) begin
           host_txn txn;
           if (i % 2) txn = random_txn(10, 4, 30, 15, 8);
-          else txn = random_txn(cold_pages[$urandom_range(cold_pages.size() - 1, 0)], 1, 0, 15, 8);
+          else txn = random_txn(good_pages[$urandom_range(good_pages.size() - 1, 0)], 1, 0, 15, 8);
           txn.id += 8;
           while (host.pending >= 12 && !stop_requested) @(posedge env.host_vif.clk);
           host.submit(txn);
@@ -271,7 +273,7 @@
     // random reads over broken and good pages together
     busy_knobs();
     for (int i = 0; i < 600 && !stop_requested; i++) begin
-      longint unsigned page = i % 2 ? 301 + $urandom_range(5, 0) : cold_pages[$urandom_range(cold_pages.size() - 1, 0)];
+      longint unsigned page = i % 2 ? 301 + $urandom_range(5, 0) : good_pages[$urandom_range(good_pages.size() - 1, 0)];
       submit_windowed(random_txn(page, 1, 0, 31), 40);
     end
     env.wait_host_idle();
@@ -504,7 +506,7 @@
       wait_txn(txn);
       env.wait_host_idle();
       write_now(line_addr(10 + kind % 4, kind), 0, BURST_INCR, 6);
-      read_now(line_addr(cold_pages[kind], 20), 3, BURST_INCR, 7);
+      read_now(line_addr(cold_pages[blocks.size() + kind], 20), 3, BURST_INCR, 7);
     end
     env.flush_and_check();
   endtask
