@@ -21,8 +21,8 @@
       "cold_promote_read": cold_promote_read();
       "cold_promote_cap": cold_promote_cap();
       "cold_reset": cold_reset();
-      "cold_latency": cold_latency(0);
-      "cold_latency_promote": cold_latency(1);
+      "cold_latency": cold_latency();
+      "cold_latency_promote": cold_latency_promote();
       "cold_latency_match4": cold_latency_match4();
       default: known = 0;
     endcase
@@ -647,25 +647,10 @@
     else print_figure(what, real'(worst), 160.0, 1, "cycles");
   endfunction
 
-  // a write-triggered promotion of a fresh text page, left decoding when the measured read arrives
-  task automatic start_promotion(longint unsigned page, output host_txn write);
-    write = make_write(line_addr(page, 20), 0, BURST_INCR, 9);
-    host.submit(write);
-    while (!write.accepted && !stop_requested) @(posedge env.host_vif.clk);
-    env.wait_cycles(36);
-  endtask
-
-  task automatic cold_latency(bit with_promotion);
+  task automatic cold_latency();
     int unsigned positions[6] = '{0, 15, 16, 31, 47, 63};
-    longint unsigned promote_page = 500;
-    string suffix = with_promotion ? ", promotion decoding" : "";
     cold_start(1024, 128, 64);
     preload_corpora(100, 71);
-    if (with_promotion)
-      for (int i = 0; i < 40; i++) begin
-        void'(cold_pack_corpus(CORPUS_TEXT, 600 + i));
-        add_cold(500 + i, "promotion");
-      end
     quiet_knobs();
 
     for (int kind = CORPUS_ZERO; kind <= CORPUS_RANDOM && !stop_requested; kind++) begin
@@ -676,26 +661,79 @@
         int unsigned line = positions[p];
         longint unsigned page = kind <= CORPUS_POINTER ? 100 + kind : 104 + 2 * (kind - CORPUS_FLOAT) + line / 32;
         longint latency;
-        host_txn write;
         read_now(line_addr(page, (line + 32) % 64));
         env.wait_cycles(20);
-        if (with_promotion) start_promotion(promote_page++, write);
         measure_read(page, line, latency);
-        if (with_promotion) begin
-          wait_txn(write);
-          check_txn_resp(write, RESP_OKAY, "promotion beside the measured read");
-        end
         if (latency < 0) failed = 1;
         if (latency > worst) worst = latency;
         list = {list, $sformatf(" %0d:%0d", line, latency)};
       end
-      tb_note($sformatf("cold read first data, %s%s, line:cycles%s", corpus_label(kind), suffix, list));
-      report_latency($sformatf("cold 64 B read first data, %s%s", corpus_label(kind), suffix), worst, failed);
+      tb_note($sformatf("cold read first data, %s, line:cycles%s", corpus_label(kind), list));
+      report_latency($sformatf("cold 64 B read first data, %s", corpus_label(kind)), worst, failed);
     end
-    if (!with_promotion) begin
-      decode_rate();
-      shape_latency("113 sequences of 9 bytes", 200, 4, 4, 5, 113, 7);
+    decode_rate();
+    shape_latency("113 sequences of 9 bytes", 200, 4, 4, 5, 113, 7);
+    env.flush_and_check();
+  endtask
+
+  // Reads a text page three times, which takes its count to the promotion threshold, and waits until the policy
+  // promotion's fetch of the extent has returned, so the decoder is busy with the promotion.
+  task automatic start_policy_promotion(longint unsigned page);
+    int unsigned length;
+    longint unsigned extent = env.block_addr(page, 0, length);
+    bit started = 0;
+    for (int i = 0; i < 3; i++) read_now(line_addr(page, 10 * i));
+    mem.set_watch(extent, CLASS_BYTES[env.cold_class_of[page]]);
+    for (int i = 0; i < 4000 && !stop_requested && !started; i++) begin
+      @(posedge env.host_vif.clk);
+      started = mem.watch_r_beats > 0;
     end
+    if (!started) tb_error($sformatf("no policy promotion of page %0d started", page));
+    env.wait_cycles(20);
+  endtask
+
+  // First data while a policy promotion decodes. Every count only grows, so each measured page is read only twice
+  // (below the threshold of three) and every position gets fresh pages. On odd positions the cap drops to zero once
+  // the promotion has started.
+  task automatic cold_latency_promote();
+    int unsigned positions[6] = '{0, 15, 16, 31, 47, 63};
+    longint unsigned promote_page = 500;
+    layout.place(1024, 128, 96);
+    layout.epoch_len = 0;
+    layout.promote_threshold = 3;
+    env.strict_tier = 0;
+    env.start();
+    cold_pages.delete();
+    cold_labels.delete();
+    foreach (positions[p]) preload_corpora(100 + 10 * p, 81 + p);
+    for (int i = 0; i < 40; i++) begin
+      void'(cold_pack_corpus(CORPUS_TEXT, 600 + i));
+      add_cold(500 + i, "promotion");
+    end
+    quiet_knobs();
+
+    for (int kind = CORPUS_ZERO; kind <= CORPUS_RANDOM && !stop_requested; kind++) begin
+      longint worst = 0;
+      bit failed = 0;
+      string list = "";
+      foreach (positions[p]) begin
+        int unsigned line = positions[p];
+        longint unsigned base = 100 + 10 * p;
+        longint unsigned page = kind <= CORPUS_POINTER ? base + kind : base + 4 + 2 * (kind - CORPUS_FLOAT) + line / 32;
+        longint latency;
+        read_now(line_addr(page, (line + 32) % 64));
+        start_policy_promotion(promote_page++);
+        if (p % 2) apb.write(REG_CAP, 0);
+        measure_read(page, line, latency);
+        if (p % 2) apb.write(REG_CAP, 32'h8000_0000);
+        if (latency < 0) failed = 1;
+        if (latency > worst) worst = latency;
+        list = {list, $sformatf(" %0d:%0d", line, latency)};
+      end
+      tb_note($sformatf("cold read first data, %s, promotion decoding, line:cycles%s", corpus_label(kind), list));
+      report_latency($sformatf("cold 64 B read first data, %s, promotion decoding", corpus_label(kind)), worst, failed);
+    end
+    env.wait_cycles(3000);
     env.flush_and_check();
   endtask
 
