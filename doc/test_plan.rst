@@ -171,7 +171,10 @@ cycles.
        block's fetch to the first R beat, printed and not judged
      - O5, B1, B3, S6
    * - ``cold_latency_promote``
-     - first data per corpus while a write-triggered promotion of a text page decodes
+     - first data per corpus while a policy promotion of a text page decodes (the page is
+       read three times with a promotion threshold of three, and the read is issued once
+       the promotion's fetch has returned); on lines 15, 31 and 63 the cap drops to zero
+       after the promotion has started
      - O4, B1
    * - ``cold_latency_match4``
      - first data of a block of 4-byte matches without literals, at its first and last
