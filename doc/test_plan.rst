@@ -144,6 +144,10 @@ promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (ca
      - write-triggered promotions with reads beside them under a cap of zero, of one beat
        per 1,000 cycles and unlimited
      - O4, L3
+   * - ``cold_promote_starve``
+     - sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
+       reads of one and sixteen beats: every write OKAY within 4,000 cycles
+     - O4
    * - ``cold_reset`` (two seeds)
      - reset with cold reads in flight, a read and a write in the first cycle after reset
        (SLVERR, cause ``DISABLED``), then INIT and cold traffic

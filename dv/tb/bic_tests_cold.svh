@@ -6,6 +6,10 @@
   longint unsigned cold_pages[$];
   string cold_labels[$];
 
+  // shared with forked background traffic, so they are members rather than automatic variables
+  bit background_on;
+  bit background_done;
+
   task automatic run_cold(string name, output bit known);
     known = 1;
     case (name)
@@ -20,6 +24,7 @@
       "cold_promote_corrupt": cold_promote_corrupt();
       "cold_promote_read": cold_promote_read();
       "cold_promote_cap": cold_promote_cap();
+      "cold_promote_starve": cold_promote_starve();
       "cold_reset": cold_reset();
       "cold_latency": cold_latency();
       "cold_latency_promote": cold_latency_promote();
@@ -224,7 +229,6 @@
   task automatic cold_stream_error();
     int blocks[$];
     longint unsigned good_pages[$];
-    bit background_done;
     cold_start(1024, 64, 48);
     preload_corrupt(300, 1, blocks);
     preload_corpora(100, 5);
@@ -232,6 +236,7 @@
     for (int page = 10; page < 14; page++) write_now(line_addr(page, 0), 63, BURST_INCR, 0);
     quiet_knobs();
     apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_DECODE);
+    background_done = 0;
 
     // hot and good cold reads on IDs 8 to 15 keep running while the errors are answered
     fork
@@ -572,6 +577,46 @@
       for (int i = 0; i < 12; i++) expect_promoted(100 + 12 * phase + i, $sformatf("cap %h", caps[phase]));
     end
     apb.write(REG_CAP, 32'h8000_0000);
+    env.flush_and_check();
+  endtask
+
+  // writes to cold pages under a steady stream of host cold reads, each answered within a bound
+  task automatic cold_promote_starve();
+    longint unsigned readers[$];
+    host_txn writes[$];
+    cold_start(1024, 64, 48);
+    preload_corpora(100, 91);
+    foreach (cold_pages[i]) readers.push_back(cold_pages[i]);
+    for (int i = 0; i < 16; i++) begin
+      void'(cold_pack_corpus(CORPUS_TEXT + i % 2, 700 + i));
+      add_cold(300 + i, "starve");
+    end
+    quiet_knobs();
+
+    background_on = 1;
+    fork
+      while (background_on && !stop_requested) begin
+        longint unsigned page = readers[$urandom_range(readers.size() - 1, 0)];
+        if ($urandom_range(1, 0)) submit_windowed(make_read(line_addr(page, $urandom_range(63, 0)), 0), 40);
+        else submit_windowed(make_read(line_addr(page, 16 * $urandom_range(3, 0)), 15), 40);
+      end
+    join_none
+
+    env.wait_cycles(600);
+    for (int i = 0; i < 16 && !stop_requested; i++) begin
+      host_txn txn = make_write(line_addr(300 + i, $urandom_range(63, 0)), 0, BURST_INCR, 8 + i % 4);
+      writes.push_back(txn);
+      host.submit(txn);
+      env.wait_cycles(400);
+    end
+    foreach (writes[i]) wait_txn(writes[i]);
+    background_on = 0;
+    env.wait_host_idle();
+    foreach (writes[i]) begin
+      check_txn_resp(writes[i], RESP_OKAY, "write to a cold page among cold reads");
+      if (writes[i].done_cycle - writes[i].accept_cycle > 4000)
+        tb_error($sformatf("%s took %0d cycles", writes[i].describe(), writes[i].done_cycle - writes[i].accept_cycle));
+    end
     env.flush_and_check();
   endtask
 
