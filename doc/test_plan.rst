@@ -144,6 +144,10 @@ promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (ca
      - write-triggered promotions with reads beside them under a cap of zero, of one beat
        per 1,000 cycles and unlimited
      - O4, L3
+   * - ``cold_promote_starve``
+     - sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
+       reads of one and sixteen beats: every write OKAY within 4,000 cycles
+     - O4
    * - ``cold_reset`` (two seeds)
      - reset with cold reads in flight, a read and a write in the first cycle after reset
        (SLVERR, cause ``DISABLED``), then INIT and cold traffic
@@ -171,7 +175,10 @@ cycles.
        block's fetch to the first R beat, printed and not judged
      - O5, B1, B3, S6
    * - ``cold_latency_promote``
-     - first data per corpus while a write-triggered promotion of a text page decodes
+     - first data per corpus while a policy promotion of a text page decodes (the page is
+       read three times with a promotion threshold of three, and the read is issued once
+       the promotion's fetch has returned); on lines 15, 31 and 63 the cap drops to zero
+       after the promotion has started
      - O4, B1
    * - ``cold_latency_match4``
      - first data of a block of 4-byte matches without literals, at its first and last
