@@ -164,11 +164,127 @@ index.
 Migration engine
 ----------------
 
-``bic_migrate`` runs eight slot state machines through the phases allocate, copy, drain,
-commit, unpin, free and release. The allocator, memory write, metadata operation and free
-ports are shared through round-robin arbiters with output registers. Two slots are kept
-for host-triggered migrations. A zero-page fill writes 64 zero beats as one burst, raises
-``drain`` at its B, and commits with one metadata write once the page is quiet.
+``bic_migrate`` holds eight slots, each a state machine in ``bic_migrate_slot``. The slots
+share seven ports toward the other units (allocation, zero-fill write, metadata operation,
+free, promotion jobs, compressor jobs and staging commands). Each port is a
+``bic_migrate_port``, a round-robin arbiter feeding an output register that is reloaded
+only once its request has been taken. A slot makes at most one request at a time apart
+from its frees, and waits for the answer of each before its next phase. Allocator
+responses return in request order and are matched to slots through a queue of slot
+numbers. Releases go out through their own arbiter in the cycle they are requested.
+
+The pipeline claims zero-page fills and write-triggered promotions in the lowest free slot
+that the engine offers. Policy offers are admitted into the highest free slot, one per
+cycle and alternating between promotions and demotions, and only while more than two slots
+are free, so the last two always remain for host writes. Admission also needs ENABLE, no
+fatal state and a nonzero bandwidth cap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Zero-page fill
+     - Promotion
+     - Demotion
+   * - pin
+     - (claimed pinned)
+     - policy offers only: ``OP_MIG_PIN``, the page must still be cold
+     - ``OP_MIG_PIN``, the page must be hot with migration state none
+   * - alloc
+     - frame, ``ALLOC_ZFILL``
+     - frame, ``ALLOC_HOST`` or ``ALLOC_POLICY``
+     - 3 KB token, ``ALLOC_EXTENT``
+   * - copy
+     - 64 zero beats, up to their B
+     - copy start and four decoder jobs, up to the copy unit's done
+     - wait for the member set to empty, compress, take an extent, stage, up to the
+       staging done
+   * - commit
+     - hot, the new frame
+     - hot, the new frame, then free the extent
+     - cold (or zero, or hot and incompressible), then free the frame
+
+Every kind drains before its commit: ``drain`` is raised, and the commit is sent once
+``quiet`` has been seen a cycle after. The commit is one ``OP_MIG_WRITE`` of the whole
+entry. The cache keeps its own hotness fields, so the hot count and epoch of the entry
+survive the commit. Frees follow the commit or the unpin, and the slot is released last.
+
+A pin that misses in the metadata cache or finds no MSHR is sent again at the next tick of
+a 16-cycle counter, so a policy admission never floods the pipeline, whose migration
+operations go ahead of the intake queue. A pin that is refused, or that finds the page in
+the wrong tier, ends the offer without a migration. A policy promotion is answered with a
+done whose ok bit says whether it was committed.
+
+Promotion
+~~~~~~~~~
+
+A promotion keeps the entry's extent, class and lengths from the claim or the pin. Its
+promotion-port request is held in the port register while ``bic_migrate_dec`` sends the
+copy start and then the four decoder jobs. The critical block (the block of the claiming
+write's first line, block 0 for a policy promotion) goes first, then the others in
+ascending order modulo four. A job's address is the extent address plus the lengths of the
+blocks before it. A copy done that is not ok aborts the promotion: the slot unpins, frees
+its new frame (the copy unit has already seen the B of every frame write) and releases with
+the copy's cause, so parked writes complete with SLVERR.
+
+Demotion
+~~~~~~~~
+
+A demotion waits until the member set of its slot is empty without raising ``drain``, so
+every write accepted before the slot became visible has reached the frame, and then sends
+the frame to the compressor with the slot as tag. The result decides the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Extent
+     - Staging command
+     - Commit
+   * - all zero
+     - token returned
+     - zero lines (release only)
+     - zero page, frame freed
+   * - over 3 KB
+     - token returned
+     - zero lines
+     - hot, same frame, migration state incompressible
+   * - fits a class below 3 KB
+     - exact class if free and the token returned, else the token's extent
+     - ``ceil(sum / 64)`` lines
+     - cold, frame freed
+   * - fits 3 KB only
+     - the token's extent
+     - ``ceil(sum / 64)`` lines
+     - cold, frame freed
+
+A host write to the page (``i_host_write``) abandons the demotion in any phase before its
+commit. Nothing more is issued. A compressor job already sent is waited for, its staging
+slot is released with a zero-line command, and an extent write already sent is waited for
+through its staging done. The extent and the token are freed only then, the page stays
+hot, and the release counts ``STAT_ABORT_WRITE``. A memory error on the frame read or on an
+extent write aborts the same way with cause ``MIG_MEM``.
+
+Traffic class
+~~~~~~~~~~~~~
+
+A slot's traffic is host class when the slot is a zero-page fill or a write-triggered
+promotion, when the pipeline has reported a host write on it, or when the bandwidth cap is
+zero. Otherwise it is migration class. The copy unit samples the per-slot class for each
+write it issues, and the compressor's frame reads follow the cap alone, because a host
+write ends a demotion. ``o_dec_urgent`` is raised while any promotion in its copy phase is
+host class, which lets the decoder rank promotion jobs with host jobs and fetch them in the
+host class.
+
+Errors and statistics
+~~~~~~~~~~~~~~~~~~~~~
+
+A slot released with a cause other than none is logged once, with the page address and the
+slot as ID. Allocation refusals of host kinds release with ``ALLOC`` and of policy kinds
+with no cause, so a write parked on a policy promotion replays and claims its own. The
+engine counts committed fills, promotions and demotions (an incompressible result is not
+a demotion), demotions abandoned by a host write, and migrations aborted by ``MIG_MEM`` or
+``STREAM``.
 
 Register block
 --------------

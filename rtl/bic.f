@@ -1,4 +1,6 @@
 rtl/pkg/bic_pkg.sv
+rtl/lz4dec/bic_lz4_dec_pkg.sv
+rtl/lz4enc/bic_lz4_enc_pkg.sv
 rtl/common/bic_fifo.sv
 rtl/common/bic_skid.sv
 rtl/common/bic_rr_arb.sv
@@ -29,6 +31,24 @@ rtl/mem/bic_mem_wr.sv
 rtl/mem/bic_mem_port.sv
 rtl/alloc/bic_alloc_pool.sv
 rtl/alloc/bic_alloc.sv
+rtl/policy/bic_policy_pkg.sv
+rtl/policy/bic_policy_min.sv
+rtl/policy/bic_policy_cand.sv
+rtl/policy/bic_policy_scan.sv
+rtl/policy/bic_policy.sv
+rtl/lz4enc/bic_lz4_enc_buf.sv
+rtl/lz4enc/bic_lz4_enc_emit.sv
+rtl/lz4enc/bic_lz4_enc_fetch.sv
+rtl/lz4enc/bic_lz4_enc_hash.sv
+rtl/lz4enc/bic_lz4_enc_match.sv
+rtl/lz4enc/bic_lz4_enc_seqq.sv
+rtl/lz4enc/bic_lz4_enc_stage.sv
+rtl/lz4enc/bic_lz4_enc.sv
+rtl/migrate/bic_migrate_pkg.sv
+rtl/migrate/bic_migrate_port.sv
+rtl/migrate/bic_migrate_dec.sv
+rtl/migrate/bic_migrate_slot.sv
+rtl/migrate/bic_migrate_ports.sv
 rtl/migrate/bic_migrate.sv
 rtl/csr/bic_csr_init.sv
 rtl/csr/bic_csr_log.sv

@@ -1,5 +1,7 @@
 module bic_top
   import bic_pkg::*;
+  import bic_lz4_dec_pkg::*;
+  import bic_lz4_enc_pkg::*;
 #(
   parameter int ID_W = 8
 ) (
@@ -131,6 +133,7 @@ module bic_top
   logic [SLOT_W-1:0]                   mg_claim_slot;
   logic [PAGE_W-1:0]                   mg_claim_page;
   meta_entry_t                         mg_claim_entry;
+  logic [1:0]                          mg_claim_block;
   logic                                mg_op_valid;
   mig_op_t                             mg_op;
   logic                                mg_op_ready;
@@ -143,6 +146,68 @@ module bic_top
   logic [SLOT_W-1:0]                   mg_release_slot;
   logic                                mg_release_ok;
   err_cause_e                          mg_release_cause;
+
+  // cold tier: policy offers, promotion jobs, copy unit, compressor
+  logic                                promo_valid;
+  logic [PAGE_W-1:0]                   promo_page;
+  logic                                promo_ready;
+  logic                                promo_done_valid;
+  logic [PAGE_W-1:0]                   promo_done_page;
+  logic                                promo_done_ok;
+  logic                                demote_valid;
+  logic [PAGE_W-1:0]                   demote_page;
+  logic                                demote_ready;
+  logic                                promo_job_valid;
+  dec_job_t                            promo_job;
+  logic                                promo_job_ready;
+  logic                                promo_urgent;
+  logic                                copy_start_valid;
+  logic                                copy_start_ready;
+  logic [SLOT_W-1:0]                   copy_start_slot;
+  logic [PTR_W-1:0]                    copy_start_frame;
+  logic                                copy_done_valid;
+  logic [SLOT_W-1:0]                   copy_done_slot;
+  logic                                copy_done_ok;
+  err_cause_e                          copy_done_cause;
+  logic [SLOTS-1:0]                    mig_host_cls;
+  logic                                enc_job_valid;
+  enc_job_t                            enc_job;
+  logic                                enc_job_ready;
+  mem_class_e                          enc_cls;
+  logic                                enc_done_valid;
+  enc_done_t                           enc_done;
+  logic                                stage_cmd_valid;
+  logic                                stage_cmd_ready;
+  logic [SLOT_W-1:0]                   stage_cmd_slot;
+  logic [STAGE_SLOT_W-1:0]             stage_cmd_stage;
+  logic [PTR_W-1:0]                    stage_cmd_ptr;
+  logic [STAGE_LINE_W:0]               stage_cmd_lines;
+  logic                                stage_done_valid;
+  logic [SLOT_W-1:0]                   stage_done_slot;
+  logic                                stage_done_ok;
+  logic                                stage_read;
+  logic [STAGE_SLOT_W-1:0]             stage_read_slot;
+  logic [STAGE_LINE_W-1:0]             stage_read_line;
+  logic [DATA_W-1:0]                   stage_data;
+  logic                                stage_release;
+  logic [STAGE_SLOT_W-1:0]             stage_release_slot;
+  logic                                hot_valid;
+  logic [PAGE_W-1:0]                   hot_page;
+  tier_e                               hot_tier;
+  logic [HOT_W-1:0]                    hot_count;
+  logic                                policy_idle;
+  logic                                policy_promo_valid;
+  logic [PAGE_W-1:0]                   policy_promo_page;
+  logic                                policy_demote_valid;
+  logic [PAGE_W-1:0]                   policy_demote_page;
+  logic                                enc_idle;
+  logic [STATS-1:0]                    policy_stat;
+  logic [STATS-1:0]                    enc_stat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a failed frame read is logged once by the engine, which aborts the demotion
+  logic                                enc_err_valid;
+  err_rec_t                            enc_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // migration engine to allocator
   logic                                alloc_valid;
@@ -318,52 +383,90 @@ module bic_top
 
   // migration engine
   bic_migrate u_migrate (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cfg           (cfg),
-    .o_host_slot_ok  (mg_host_slot_ok),
-    .o_host_slot     (mg_host_slot),
-    .i_claim_valid   (mg_claim_valid),
-    .i_claim_kind    (mg_claim_kind),
-    .i_claim_slot    (mg_claim_slot),
-    .i_claim_page    (mg_claim_page),
-    .i_claim_entry   (mg_claim_entry),
-    .o_op_valid      (mg_op_valid),
-    .o_op            (mg_op),
-    .i_op_ready      (mg_op_ready),
-    .i_op_rsp_valid  (mg_op_rsp_valid),
-    .i_op_rsp        (mg_op_rsp),
-    .o_drain         (mg_drain),
-    .i_quiet         (mg_quiet),
-    .i_host_write    (mg_host_write),
-    .o_release_valid (mg_release_valid),
-    .o_release_slot  (mg_release_slot),
-    .o_release_ok    (mg_release_ok),
-    .o_release_cause (mg_release_cause),
-    .o_alloc_valid   (alloc_valid),
-    .o_alloc_pool    (alloc_pool),
-    .o_alloc_kind    (alloc_kind),
-    .i_alloc_ready   (alloc_ready),
-    .i_alloc_rsp_valid(alloc_rsp_valid),
-    .i_alloc_rsp_ok  (alloc_rsp_ok),
-    .i_alloc_rsp_ptr (alloc_rsp_ptr),
-    .o_free_valid    (free_valid),
-    .o_free_pool     (free_pool),
-    .o_free_ptr      (free_ptr),
-    .i_free_ready    (free_ready),
-    .o_wr_req_valid  (wr_req_valid[WR_SRC_MIG]),
-    .o_wr_req        (wr_req[WR_SRC_MIG]),
-    .i_wr_req_ready  (wr_req_ready[WR_SRC_MIG]),
-    .o_wd_valid      (wd_valid[WR_SRC_MIG]),
-    .o_wd_data       (wd_data[WR_SRC_MIG]),
-    .o_wd_strb       (wd_strb[WR_SRC_MIG]),
-    .i_wd_ready      (wd_ready[WR_SRC_MIG]),
-    .i_wr_rsp_valid  (wr_rsp_valid),
-    .i_wr_rsp        (wr_rsp),
-    .o_idle          (mig_idle),
-    .o_err_valid     (err_valid[ERR_MIG_SRC]),
-    .o_err           (err[ERR_MIG_SRC]),
-    .o_stat          (mig_stat)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_cfg             (cfg),
+    .o_host_slot_ok    (mg_host_slot_ok),
+    .o_host_slot       (mg_host_slot),
+    .i_claim_valid     (mg_claim_valid),
+    .i_claim_kind      (mg_claim_kind),
+    .i_claim_slot      (mg_claim_slot),
+    .i_claim_page      (mg_claim_page),
+    .i_claim_entry     (mg_claim_entry),
+    .i_claim_block     (mg_claim_block),
+    .i_promo_valid     (promo_valid),
+    .i_promo_page      (promo_page),
+    .o_promo_ready     (promo_ready),
+    .o_promo_done_valid(promo_done_valid),
+    .o_promo_done_page (promo_done_page),
+    .o_promo_done_ok   (promo_done_ok),
+    .i_demote_valid    (demote_valid),
+    .i_demote_page     (demote_page),
+    .o_demote_ready    (demote_ready),
+    .o_op_valid        (mg_op_valid),
+    .o_op              (mg_op),
+    .i_op_ready        (mg_op_ready),
+    .i_op_rsp_valid    (mg_op_rsp_valid),
+    .i_op_rsp          (mg_op_rsp),
+    .o_drain           (mg_drain),
+    .i_quiet           (mg_quiet),
+    .i_host_write      (mg_host_write),
+    .o_release_valid   (mg_release_valid),
+    .o_release_slot    (mg_release_slot),
+    .o_release_ok      (mg_release_ok),
+    .o_release_cause   (mg_release_cause),
+    .o_alloc_valid     (alloc_valid),
+    .o_alloc_pool      (alloc_pool),
+    .o_alloc_kind      (alloc_kind),
+    .i_alloc_ready     (alloc_ready),
+    .i_alloc_rsp_valid (alloc_rsp_valid),
+    .i_alloc_rsp_ok    (alloc_rsp_ok),
+    .i_alloc_rsp_ptr   (alloc_rsp_ptr),
+    .o_free_valid      (free_valid),
+    .o_free_pool       (free_pool),
+    .o_free_ptr        (free_ptr),
+    .i_free_ready      (free_ready),
+    .o_wr_req_valid    (wr_req_valid[WR_SRC_MIG]),
+    .o_wr_req          (wr_req[WR_SRC_MIG]),
+    .i_wr_req_ready    (wr_req_ready[WR_SRC_MIG]),
+    .o_wd_valid        (wd_valid[WR_SRC_MIG]),
+    .o_wd_data         (wd_data[WR_SRC_MIG]),
+    .o_wd_strb         (wd_strb[WR_SRC_MIG]),
+    .i_wd_ready        (wd_ready[WR_SRC_MIG]),
+    .i_wr_rsp_valid    (wr_rsp_valid),
+    .i_wr_rsp          (wr_rsp),
+    .o_dec_job_valid   (promo_job_valid),
+    .o_dec_job         (promo_job),
+    .i_dec_job_ready   (promo_job_ready),
+    .o_dec_urgent      (promo_urgent),
+    .o_copy_start_valid(copy_start_valid),
+    .i_copy_start_ready(copy_start_ready),
+    .o_copy_start_slot (copy_start_slot),
+    .o_copy_start_frame(copy_start_frame),
+    .i_copy_done_valid (copy_done_valid),
+    .i_copy_done_slot  (copy_done_slot),
+    .i_copy_done_ok    (copy_done_ok),
+    .i_copy_done_cause (copy_done_cause),
+    .o_host_cls        (mig_host_cls),
+    .o_enc_job_valid   (enc_job_valid),
+    .o_enc_job         (enc_job),
+    .i_enc_job_ready   (enc_job_ready),
+    .o_enc_cls         (enc_cls),
+    .i_enc_done_valid  (enc_done_valid),
+    .i_enc_done        (enc_done),
+    .o_stage_cmd_valid (stage_cmd_valid),
+    .i_stage_cmd_ready (stage_cmd_ready),
+    .o_stage_cmd_slot  (stage_cmd_slot),
+    .o_stage_cmd_stage (stage_cmd_stage),
+    .o_stage_cmd_ptr   (stage_cmd_ptr),
+    .o_stage_cmd_lines (stage_cmd_lines),
+    .i_stage_done_valid(stage_done_valid),
+    .i_stage_done_slot (stage_done_slot),
+    .i_stage_done_ok   (stage_done_ok),
+    .o_idle            (mig_idle),
+    .o_err_valid       (err_valid[ERR_MIG_SRC]),
+    .o_err             (err[ERR_MIG_SRC]),
+    .o_stat            (mig_stat)
   );
 
   // space allocator
@@ -411,6 +514,66 @@ module bic_top
     .o_cached        (pool_cached)
   );
 
+  // hotness and policy
+  bic_policy u_policy (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_cfg             (cfg),
+    .i_epoch           (epoch),
+    .i_init            (meta_init),
+    .i_hot_valid       (hot_valid),
+    .i_hot_page        (hot_page),
+    .i_hot_tier        (hot_tier),
+    .i_hot_count       (hot_count),
+    .i_frame_free      (pool_free[POOL_FRAME]),
+    .i_ext_free        (pool_free[POOL_E3K]),
+    .o_promo_valid     (policy_promo_valid),
+    .o_promo_page      (policy_promo_page),
+    .i_promo_ready     (promo_ready),
+    .i_promo_done_valid(promo_done_valid),
+    .i_promo_done_page (promo_done_page),
+    .i_promo_done_ok   (promo_done_ok),
+    .o_demote_valid    (policy_demote_valid),
+    .o_demote_page     (policy_demote_page),
+    .i_demote_ready    (demote_ready),
+    .o_rd_req_valid    (rd_req_valid[RD_SRC_SCAN]),
+    .o_rd_req          (rd_req[RD_SRC_SCAN]),
+    .i_rd_req_ready    (rd_req_ready[RD_SRC_SCAN]),
+    .i_rd_valid        (rd_valid),
+    .i_rd_info         (rd_info),
+    .i_rd_data         (rd_data),
+    .o_idle            (policy_idle),
+    .o_stat            (policy_stat)
+  );
+
+  // LZ4 compressor
+  bic_lz4_enc u_lz4_enc (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_job_valid         (enc_job_valid),
+    .o_job_ready         (enc_job_ready),
+    .i_job               (enc_job),
+    .i_cls               (enc_cls),
+    .o_rd_req_valid      (rd_req_valid[RD_SRC_ENC]),
+    .o_rd_req            (rd_req[RD_SRC_ENC]),
+    .i_rd_req_ready      (rd_req_ready[RD_SRC_ENC]),
+    .i_rd_valid          (rd_valid),
+    .i_rd_info           (rd_info),
+    .i_rd_data           (rd_data),
+    .o_done_valid        (enc_done_valid),
+    .o_done              (enc_done),
+    .i_stage_read        (stage_read),
+    .i_stage_read_slot   (stage_read_slot),
+    .i_stage_read_line   (stage_read_line),
+    .o_stage_data        (stage_data),
+    .i_stage_release     (stage_release),
+    .i_stage_release_slot(stage_release_slot),
+    .o_err_valid         (enc_err_valid),
+    .o_err               (enc_err),
+    .o_stat              (enc_stat),
+    .o_idle              (enc_idle)
+  );
+
   // clients of later units, whose ready bits are left unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_SRCS-1:0] rd_ready_spare;
@@ -422,10 +585,6 @@ module bic_top
   assign wd_ready_spare = wd_ready;
   assign rd_req_valid[RD_SRC_DEC]  = 1'b0;
   assign rd_req[RD_SRC_DEC]        = '0;
-  assign rd_req_valid[RD_SRC_ENC]  = 1'b0;
-  assign rd_req[RD_SRC_ENC]        = '0;
-  assign rd_req_valid[RD_SRC_SCAN] = 1'b0;
-  assign rd_req[RD_SRC_SCAN]       = '0;
   assign rd_req_valid[RD_SRC_DECP] = 1'b0;
   assign rd_req[RD_SRC_DECP]       = '0;
   assign wr_req_valid[WR_SRC_DEC]  = 1'b0;
@@ -439,6 +598,40 @@ module bic_top
   assign wd_data[WR_SRC_ENC]       = '0;
   assign wd_strb[WR_SRC_ENC]       = '0;
   assign err_valid[ERR_LZ4_SRC]    = 1'b0;
+
+  // cold tier units not yet connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cold_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cold_spare = ^{promo_job_valid, promo_job, promo_urgent, copy_start_valid, copy_start_slot,
+                        copy_start_frame, mig_host_cls, stage_cmd_valid, stage_cmd_slot,
+                        stage_cmd_stage, stage_cmd_ptr, stage_cmd_lines, stage_data,
+                        policy_promo_valid, policy_promo_page, policy_demote_valid,
+                        policy_demote_page};
+  assign mg_claim_block   = '0;
+  assign hot_valid        = 1'b0;
+  assign hot_page         = '0;
+  assign hot_tier         = TIER_ZERO;
+  assign hot_count        = '0;
+  assign promo_valid      = 1'b0;
+  assign promo_page       = '0;
+  assign demote_valid     = 1'b0;
+  assign demote_page      = '0;
+  assign stage_read         = 1'b0;
+  assign stage_read_slot    = '0;
+  assign stage_read_line    = '0;
+  assign stage_release      = 1'b0;
+  assign stage_release_slot = '0;
+  assign promo_job_ready  = 1'b0;
+  assign copy_start_ready = 1'b0;
+  assign copy_done_valid  = 1'b0;
+  assign copy_done_slot   = '0;
+  assign copy_done_ok     = 1'b0;
+  assign copy_done_cause  = ERR_NONE;
+  assign stage_cmd_ready  = 1'b0;
+  assign stage_done_valid = 1'b0;
+  assign stage_done_slot  = '0;
+  assign stage_done_ok    = 1'b0;
   assign err[ERR_LZ4_SRC]          = '0;
 
   // memory port and arbiter
@@ -528,13 +721,14 @@ module bic_top
     .i_wr_rsp_valid   (wr_rsp_valid),
     .i_wr_rsp         (wr_rsp),
     .i_host_idle      (host_idle),
-    .i_mig_idle       (mig_idle),
+    .i_mig_idle       (mig_idle && enc_idle && policy_idle),
     .i_mem_idle       (mem_idle),
     .i_meta_idle      (meta_idle),
     .i_alloc_idle     (alloc_idle),
     .i_err_valid      (err_valid),
     .i_err            (err),
-    .i_stat           (host_stat | meta_stat | alloc_stat | mig_stat | mem_stat),
+    .i_stat           (host_stat | meta_stat | alloc_stat | mig_stat | mem_stat | policy_stat |
+                       enc_stat),
     .i_pool_free      (pool_free),
     .i_pool_depth     (pool_depth),
     .i_pool_bump      (pool_bump),
