@@ -45,8 +45,8 @@ module bic_mig_copy_promo
   localparam logic [BLOCK_CNT_W-1:0] ALL_BLOCKS = BLOCK_CNT_W'(BLOCKS_PER_PAGE);
 
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [BLOCK_W-1:0] block;
+    logic [SLOT_W-1:0] slot;
+    logic [PTR_W-1:0]  ptr;
   } write_t;
 
   // promotion slots
@@ -187,9 +187,10 @@ module bic_mig_copy_promo
       .i_wdata(i_line.data)
   );
 
-  // good blocks in completion order
-  assign write_in.slot  = done_slot;
-  assign write_in.block = done_block;
+  // good blocks in completion order, and a frame is 4 KB aligned, so the block number fills
+  // the low pointer bits
+  assign write_in.slot = done_slot;
+  assign write_in.ptr  = {frame_r[done_slot][PTR_W-1:BLOCK_W+1], done_block, 1'b0};
 
   bic_fifo #(
       .WIDTH($bits(write_t)),
@@ -221,9 +222,8 @@ module bic_mig_copy_promo
       .o_count(read_count)
   );
 
-  // a frame is 4 KB aligned, so the block number fills the low pointer bits
   assign o_req_slot = req_head.slot;
-  assign o_req_addr = ptr_addr({frame_r[req_head.slot][PTR_W-1:BLOCK_W+1], req_head.block, 1'b0});
+  assign o_req_addr = ptr_addr(req_head.ptr);
 
   // frame writes
   assign read_last  = (read_line_r == LINE_IDX_W'(LINES_PER_BLOCK - 1));

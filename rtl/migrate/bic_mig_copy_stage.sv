@@ -41,6 +41,7 @@ module bic_mig_copy_stage
   logic [STAGE_SLOT_W-1:0] stage_r;
   logic [       PTR_W-1:0] ptr_r;
   logic [  STAGE_LINE_W:0] lines_r;
+  logic [  STAGE_LINE_W:0] last_r;
   logic                    req_pending_r;
   logic [  STAGE_LINE_W:0] read_line_r;
   logic [       SLOTS-1:0] writing_r;
@@ -64,7 +65,7 @@ module bic_mig_copy_stage
   assign grant = o_req_valid && i_req_ready;
   assign empty = (lines_r == '0);
   assign more = cmd_valid_r && (read_line_r != lines_r);
-  assign read_last = (read_line_r + 1'b1 == lines_r);
+  assign read_last = (read_line_r == last_r);
 
   // a zero-line command releases and reports at once, unless a write response takes the
   // report this cycle
@@ -103,6 +104,7 @@ module bic_mig_copy_stage
       stage_r <= i_cmd_stage;
       ptr_r   <= i_cmd_ptr;
       lines_r <= i_cmd_lines;
+      last_r  <= i_cmd_lines - 1'b1;
     end
   end
 
@@ -110,7 +112,7 @@ module bic_mig_copy_stage
   assign o_req_valid = cmd_valid_r && req_pending_r;
   assign o_req_slot  = slot_r;
   assign o_req_addr  = ptr_addr(ptr_r);
-  assign o_req_len   = AXI_LEN_W'(lines_r - 1'b1);
+  assign o_req_len   = AXI_LEN_W'(last_r);
 
   assign o_read_slot = stage_r;
   assign o_read_line = read_line_r[STAGE_LINE_W-1:0];
