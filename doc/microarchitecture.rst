@@ -177,6 +177,38 @@ Register block
 engine writes the metadata region in bursts of up to 64 beats that never cross 4 KB. The
 error log and the 48-bit statistics counters are in ``bic_csr_log``.
 
+Migration copy unit
+-------------------
+
+``bic_mig_copy`` carries migration data between the LZ4 units and memory. Its promotion
+half takes decoder lines of the promotion class into a buffer of two 1 KB blocks, a 32-line
+``bic_ram_1r1w``. A block takes the lower free half of the buffer at its first line. When
+its completion is good, the block is queued and written as one 16-beat burst to
+``frame x 512 + block x 1024``. A failed block is dropped. A line slot is returned to the
+decoder when its line is read out of the buffer toward memory, and the lines of a dropped
+block are returned when its completion arrives, one credit pulse per cycle. Because a job
+starts only on 16 credits, a new block always finds a free half.
+
+Each promotion slot counts its completions and its frame writes that still wait for a B,
+and keeps its first error: ``STREAM`` for a failed stream check, ``MIG_MEM`` for a fetch
+error or an error B. Good blocks of a slot that has already failed are dropped as well. A
+slot reports once, after four completions and the B of every write it issued. Slots that
+become ready together report one per cycle, lowest slot first.
+
+The demotion half takes one stage command at a time. It reads the staging lines in order,
+one per cycle, and writes them as one burst of ``lines`` beats to ``ptr x 512``, which the
+memory port splits at 4 KB. The staging slot is released in the cycle after its last line
+is read, and the report follows the B. A zero-line command releases and reports at once.
+The next command is accepted when the previous one has read its last line and had its
+request granted, so only its B is still outstanding.
+
+Both halves drive W straight from the output register of the RAM they read. The next line
+is read in the cycle the current beat leaves, so a burst moves at one beat per cycle with
+no buffer of its own. Every write carries the migration slot as ``ctx``. The traffic class
+is taken from ``i_host_cls`` of the slot in the first cycle of a request and held while it
+waits, because the memory port requires a waiting request to stay unchanged. Migration
+beats are counted by the memory port.
+
 Cold tier connections
 ---------------------
 

@@ -82,6 +82,12 @@ Unit tests
    * - policy
      - candidate table against an exact model, minimum replacement, crossing order,
        watermarks of the scanner, line decoding and wrap, reset
+   * - migration copy unit
+     - frame and extent data and addresses against the lines and staging data driven,
+       promotions interleaved by block, failed jobs of 0 to 15 lines and fetch errors, B in
+       random order with errors, credits never above 32 and all returned, one report per
+       migration with its ok and cause, request class, one beat per cycle with memory
+       ready, reset in mid-traffic with a start and a command in the first cycle after it
 
 Planned tests
 -------------
