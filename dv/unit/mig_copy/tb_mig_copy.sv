@@ -163,6 +163,14 @@ module tb_mig_copy;
   longint test_cycle;
   int bubbles;
 
+  // cover points of the random tests
+  int cover_starved;
+  int cover_cross;
+  int cover_promo_berr;
+  int cover_stage_berr;
+  int cover_zero;
+  int cover_both_errors;
+
   // knobs of the current test, in percent unless named otherwise
   int promos_total;
   int cmds_total;
@@ -391,6 +399,9 @@ module tb_mig_copy;
                ));
       end
       cm[burst.owner].granted = 1'b1;
+      if (burst.addr / PAGE_BYTES != (burst.addr + (burst.len + 1) * LINE_BYTES - 1) / PAGE_BYTES) begin
+        cover_cross++;
+      end
     end
     w_queue.push_back(burst);
   endfunction
@@ -494,6 +505,7 @@ module tb_mig_copy;
     if (stage_done_ok != !cm[cid].berr) begin
       report($sformatf("demotion %0d ok %0d, write error %0d", cid, stage_done_ok, cm[cid].berr));
     end
+    if (cm[cid].lines == 0) cover_zero++;
     cm[cid].finished = 1'b1;
     slot_owner[slot] = -1;
     progress_cycle   = cycle;
@@ -535,6 +547,7 @@ module tb_mig_copy;
       for (int p = 0; p < promos_made; p++) begin
         if (!pr[p].finished && pr[p].started && pr[p].next < BLOCKS_PER_PAGE) choices.push_back(p);
       end
+      if (choices.size() > 0 && dec_credits < LINES_PER_BLOCK) cover_starved++;
       if (choices.size() > 0 && dec_credits >= LINES_PER_BLOCK) begin
         job_valid = 1'b1;
         job_pid   = choices[$urandom_range(choices.size()-1)];
@@ -620,10 +633,15 @@ module tb_mig_copy;
       wr_rsp.err   <= err;
       if (b_queue[i].src == 0) begin
         pr[b_queue[i].owner].open--;
-        if (err) pr[b_queue[i].owner].mem_err = 1'b1;
+        if (err) begin
+          if (pr[b_queue[i].owner].stream_err) cover_both_errors++;
+          pr[b_queue[i].owner].mem_err = 1'b1;
+          cover_promo_berr++;
+        end
       end else begin
         cm[b_queue[i].owner].answered = 1'b1;
         cm[b_queue[i].owner].berr = err;
+        if (err) cover_stage_berr++;
       end
       b_queue.delete(i);
     end else if ($urandom_range(99) < noise_pct) begin
@@ -773,7 +791,17 @@ module tb_mig_copy;
     progress_cycle = cycle;
     test_cycle = cycle;
     bubbles = 0;
+    cover_starved = 0;
+    cover_cross = 0;
+    cover_promo_berr = 0;
+    cover_stage_berr = 0;
+    cover_zero = 0;
+    cover_both_errors = 0;
   endtask
+
+  function automatic void require_cover(string name, int count);
+    if (count == 0) report($sformatf("cover point %s not reached", name));
+  endfunction
 
   function automatic bit all_finished();
     if (promos_made < promos_total || cmds_made < cmds_total) return 1'b0;
@@ -869,6 +897,12 @@ module tb_mig_copy;
     b_delay_max = 60;
     noise_pct = 30;
     cls_flip_pct = 5;
+    while (!all_finished() && cycle - progress_cycle < STALL_LIMIT) step();
+    $display(
+        "cover: decoder waits %0d, frame write errors %0d, stream and write errors together %0d",
+        cover_starved, cover_promo_berr, cover_both_errors);
+    require_cover("decoder waits for credits", cover_starved);
+    require_cover("frame write error", cover_promo_berr);
     finish_test("promo_random");
   endtask
 
@@ -886,6 +920,13 @@ module tb_mig_copy;
     cls_flip_pct = 5;
     zero_cmd_pct = 10;
     full_cmd_pct = 15;
+    while (!all_finished() && cycle - progress_cycle < STALL_LIMIT) step();
+    $display(
+        "cover: extent writes across 4 KB %0d, extent write errors %0d, zero-line commands %0d",
+        cover_cross, cover_stage_berr, cover_zero);
+    require_cover("extent write across 4 KB", cover_cross);
+    require_cover("extent write error", cover_stage_berr);
+    require_cover("zero-line command", cover_zero);
     finish_test("stage_random");
   endtask
 
