@@ -44,6 +44,10 @@ rtl/lz4enc/bic_lz4_enc_match.sv
 rtl/lz4enc/bic_lz4_enc_seqq.sv
 rtl/lz4enc/bic_lz4_enc_stage.sv
 rtl/lz4enc/bic_lz4_enc.sv
+rtl/migrate/bic_mig_copy_beats.sv
+rtl/migrate/bic_mig_copy_promo.sv
+rtl/migrate/bic_mig_copy_stage.sv
+rtl/migrate/bic_mig_copy.sv
 rtl/migrate/bic_migrate_pkg.sv
 rtl/migrate/bic_migrate_port.sv
 rtl/migrate/bic_migrate_dec.sv

@@ -91,6 +91,7 @@ module bic_top
   localparam int ERR_ALLOC_SRC = 3;
   localparam int ERR_MIG_SRC = 4;
   localparam int ERR_LZ4_SRC = 5;
+  localparam int DEC_PROMO_CREDITS = 32;
 
   cfg_t                                cfg;
   logic [EPOCH_W-1:0]                  epoch;
@@ -157,6 +158,11 @@ module bic_top
   logic                                demote_valid;
   logic [PAGE_W-1:0]                   demote_page;
   logic                                demote_ready;
+  logic                                dec_line_valid;
+  dec_line_t                           dec_line;
+  logic                                dec_done_valid;
+  dec_done_t                           dec_done;
+  logic [CLASSES-1:0]                  dec_credit;
   logic                                promo_job_valid;
   dec_job_t                            promo_job;
   logic                                promo_job_ready;
@@ -201,6 +207,8 @@ module bic_top
   logic                                policy_demote_valid;
   logic [PAGE_W-1:0]                   policy_demote_page;
   logic                                enc_idle;
+  logic                                copy_idle;
+  logic [STATS-1:0]                    copy_stat;
   logic [STATS-1:0]                    policy_stat;
   logic [STATS-1:0]                    enc_stat;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -574,6 +582,54 @@ module bic_top
     .o_idle              (enc_idle)
   );
 
+  // promotion and demotion copies
+  bic_mig_copy #(
+    .PROMO_CREDITS(DEC_PROMO_CREDITS)
+  ) u_mig_copy (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_host_cls          (mig_host_cls),
+    .i_copy_start_valid  (copy_start_valid),
+    .o_copy_start_ready  (copy_start_ready),
+    .i_copy_start_slot   (copy_start_slot),
+    .i_copy_start_frame  (copy_start_frame),
+    .i_dec_line_valid    (dec_line_valid),
+    .i_dec_line          (dec_line),
+    .i_dec_done_valid    (dec_done_valid),
+    .i_dec_done          (dec_done),
+    .o_dec_credit        (dec_credit[DEC_PROMO]),
+    .o_copy_done_valid   (copy_done_valid),
+    .o_copy_done_slot    (copy_done_slot),
+    .o_copy_done_ok      (copy_done_ok),
+    .o_copy_done_cause   (copy_done_cause),
+    .i_stage_cmd_valid   (stage_cmd_valid),
+    .o_stage_cmd_ready   (stage_cmd_ready),
+    .i_stage_cmd_slot    (stage_cmd_slot),
+    .i_stage_cmd_stage   (stage_cmd_stage),
+    .i_stage_cmd_ptr     (stage_cmd_ptr),
+    .i_stage_cmd_lines   (stage_cmd_lines),
+    .o_stage_read        (stage_read),
+    .o_stage_read_slot   (stage_read_slot),
+    .o_stage_read_line   (stage_read_line),
+    .i_stage_data        (stage_data),
+    .o_stage_release     (stage_release),
+    .o_stage_release_slot(stage_release_slot),
+    .o_stage_done_valid  (stage_done_valid),
+    .o_stage_done_slot   (stage_done_slot),
+    .o_stage_done_ok     (stage_done_ok),
+    .o_wr_req_valid      ({wr_req_valid[WR_SRC_ENC], wr_req_valid[WR_SRC_DEC]}),
+    .o_wr_req            ({wr_req[WR_SRC_ENC], wr_req[WR_SRC_DEC]}),
+    .i_wr_req_ready      ({wr_req_ready[WR_SRC_ENC], wr_req_ready[WR_SRC_DEC]}),
+    .o_wd_valid          ({wd_valid[WR_SRC_ENC], wd_valid[WR_SRC_DEC]}),
+    .o_wd_data           ({wd_data[WR_SRC_ENC], wd_data[WR_SRC_DEC]}),
+    .o_wd_strb           ({wd_strb[WR_SRC_ENC], wd_strb[WR_SRC_DEC]}),
+    .i_wd_ready          ({wd_ready[WR_SRC_ENC], wd_ready[WR_SRC_DEC]}),
+    .i_wr_rsp_valid      (wr_rsp_valid),
+    .i_wr_rsp            (wr_rsp),
+    .o_idle              (copy_idle),
+    .o_stat              (copy_stat)
+  );
+
   // clients of later units, whose ready bits are left unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_SRCS-1:0] rd_ready_spare;
@@ -587,51 +643,30 @@ module bic_top
   assign rd_req[RD_SRC_DEC]        = '0;
   assign rd_req_valid[RD_SRC_DECP] = 1'b0;
   assign rd_req[RD_SRC_DECP]       = '0;
-  assign wr_req_valid[WR_SRC_DEC]  = 1'b0;
-  assign wr_req[WR_SRC_DEC]        = '0;
-  assign wd_valid[WR_SRC_DEC]      = 1'b0;
-  assign wd_data[WR_SRC_DEC]       = '0;
-  assign wd_strb[WR_SRC_DEC]       = '0;
-  assign wr_req_valid[WR_SRC_ENC]  = 1'b0;
-  assign wr_req[WR_SRC_ENC]        = '0;
-  assign wd_valid[WR_SRC_ENC]      = 1'b0;
-  assign wd_data[WR_SRC_ENC]       = '0;
-  assign wd_strb[WR_SRC_ENC]       = '0;
   assign err_valid[ERR_LZ4_SRC]    = 1'b0;
 
-  // cold tier units not yet connected
+  // decoder and host port hints, until the decoder is connected
   /* verilator lint_off UNUSEDSIGNAL */
-  logic cold_spare;
+  logic decoder_spare;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign cold_spare = ^{promo_job_valid, promo_job, promo_urgent, copy_start_valid, copy_start_slot,
-                        copy_start_frame, mig_host_cls, stage_cmd_valid, stage_cmd_slot,
-                        stage_cmd_stage, stage_cmd_ptr, stage_cmd_lines, stage_data,
-                        policy_promo_valid, policy_promo_page, policy_demote_valid,
-                        policy_demote_page};
+
+  assign decoder_spare    = ^{promo_job_valid, promo_job, promo_urgent, dec_credit};
   assign mg_claim_block   = '0;
   assign hot_valid        = 1'b0;
   assign hot_page         = '0;
   assign hot_tier         = TIER_ZERO;
   assign hot_count        = '0;
-  assign promo_valid      = 1'b0;
-  assign promo_page       = '0;
-  assign demote_valid     = 1'b0;
-  assign demote_page      = '0;
-  assign stage_read         = 1'b0;
-  assign stage_read_slot    = '0;
-  assign stage_read_line    = '0;
-  assign stage_release      = 1'b0;
-  assign stage_release_slot = '0;
   assign promo_job_ready  = 1'b0;
-  assign copy_start_ready = 1'b0;
-  assign copy_done_valid  = 1'b0;
-  assign copy_done_slot   = '0;
-  assign copy_done_ok     = 1'b0;
-  assign copy_done_cause  = ERR_NONE;
-  assign stage_cmd_ready  = 1'b0;
-  assign stage_done_valid = 1'b0;
-  assign stage_done_slot  = '0;
-  assign stage_done_ok    = 1'b0;
+  assign dec_line_valid   = 1'b0;
+  assign dec_line         = '0;
+  assign dec_done_valid   = 1'b0;
+  assign dec_done         = '0;
+  assign dec_credit[DEC_HOST] = 1'b0;
+
+  assign promo_valid      = policy_promo_valid;
+  assign promo_page       = policy_promo_page;
+  assign demote_valid     = policy_demote_valid;
+  assign demote_page      = policy_demote_page;
   assign err[ERR_LZ4_SRC]          = '0;
 
   // memory port and arbiter
@@ -721,14 +756,14 @@ module bic_top
     .i_wr_rsp_valid   (wr_rsp_valid),
     .i_wr_rsp         (wr_rsp),
     .i_host_idle      (host_idle),
-    .i_mig_idle       (mig_idle && enc_idle && policy_idle),
+    .i_mig_idle       (mig_idle && enc_idle && policy_idle && copy_idle),
     .i_mem_idle       (mem_idle),
     .i_meta_idle      (meta_idle),
     .i_alloc_idle     (alloc_idle),
     .i_err_valid      (err_valid),
     .i_err            (err),
     .i_stat           (host_stat | meta_stat | alloc_stat | mig_stat | mem_stat | policy_stat |
-                       enc_stat),
+                       enc_stat | copy_stat),
     .i_pool_free      (pool_free),
     .i_pool_depth     (pool_depth),
     .i_pool_bump      (pool_bump),
