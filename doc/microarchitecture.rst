@@ -144,12 +144,18 @@ queue of granted sources.
    * - allocator (stack refills)
      - allocator (stack spills)
      - host
-   * -
+   * - decoder host class (cold reads)
      - migration engine (zero-page fill)
-     - host, or migration for policy migrations
-   * -
-     - register block (INIT clear)
      - host
+   * - decoder promotion class (promotion fetches)
+     - copy unit (promoted frames)
+     - host when the promotion is host class or urgent, else migration
+   * - compressor (frame reads)
+     - copy unit (demotion extents)
+     - host while the cap is zero, else migration (extent writes follow the slot's class)
+   * - policy unit (scanner)
+     - register block (INIT clear)
+     - migration, host
 
 Space allocator
 ---------------
@@ -398,7 +404,7 @@ Migration engine
        four; ``urgent`` set for a promotion that a host write waits on
    * - ``o_copy_start_*``
      - migration engine, copy unit
-     - slot, frame pointer and traffic class of a promotion, sent before its first job
+     - slot and frame pointer of a promotion, sent before its first job
    * - ``o_copy_done_*``
      - copy unit, migration engine
      - slot, ok and cause, once per promotion after its four completions and the memory B
@@ -408,11 +414,17 @@ Migration engine
      - ``enc_job_t`` with the frame address and ``tag = slot``; the page result
    * - ``o_stage_cmd_*``
      - migration engine, copy unit
-     - slot, staging slot, extent pointer, line count (zero releases the staging slot
-       without a write) and traffic class of a demotion
+     - slot, staging slot, extent pointer and line count of a demotion (zero releases the
+       staging slot without a write)
    * - ``o_stage_done_*``
      - copy unit, migration engine
      - slot and ok, after the staging slot is released and every extent write has its B
+   * - ``o_host_cls``
+     - migration engine, copy unit
+     - one bit per slot, set while the slot's traffic is host class
+   * - ``o_enc_cls``
+     - migration engine, compressor ``i_cls``
+     - host class while the bandwidth cap is zero, migration class otherwise
 
 The copy unit (``bic_mig_copy``) owns the write sources ``WR_SRC_DEC`` (promotion frame
 writes) and ``WR_SRC_ENC`` (demotion extent writes), the decoder's promotion credits and the

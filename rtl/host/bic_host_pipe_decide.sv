@@ -315,7 +315,9 @@ module bic_host_pipe_decide
       hot_valid_r  <= 1'b0;
     end else begin
       stat_r       <= stat_nxt;
-      host_write_r <= (decision == DECIDE_WRITE) ? i_slot_match : '0;
+      // a write to the frame abandons a demotion, and a parked one raises a promotion's class
+      host_write_r <= (decision == DECIDE_WRITE || decision == DECIDE_PARK_SLOT) ?
+          i_slot_match : '0;
       hot_valid_r  <= o_counted;
     end
   end

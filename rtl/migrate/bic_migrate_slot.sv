@@ -136,6 +136,7 @@ module bic_migrate_slot
     phase_nxt        = phase_r;
     info_nxt         = info_r;
     flag_nxt         = flag_r;
+    // a request taken in this cycle counts as sent, so an abort still waits for its answer
     flag_nxt.sent    = flag_r.sent || (|i_take);
     flag_nxt.backoff = flag_r.backoff && !i_retry_tick;
     cleanup          = 1'b0;
@@ -207,7 +208,7 @@ module bic_migrate_slot
         if (!flag_r.sent && i_fatal) begin
           info_nxt.cause = host_kind(info_r.kind) ? ERR_FATAL_STATE : ERR_NONE;
           cleanup = 1'b1;
-        end else if (!flag_r.sent && flag_nxt.abandon) begin
+        end else if (!flag_nxt.sent && flag_nxt.abandon) begin
           cleanup = 1'b1;
         end else if (i_alloc_rsp_valid) begin
           flag_nxt.sent = 1'b0;
@@ -253,7 +254,7 @@ module bic_migrate_slot
       end
 
       PH_ENC: begin
-        if (!flag_r.sent && flag_nxt.abandon) begin
+        if (!flag_nxt.sent && flag_nxt.abandon) begin
           cleanup = 1'b1;
         end else if (i_enc_done_valid) begin
           flag_nxt.sent = 1'b0;
@@ -286,7 +287,7 @@ module bic_migrate_slot
 
       // an extent of the exact class, else the token's 3 KB extent
       PH_EXTENT: begin
-        if (!flag_r.sent && flag_nxt.abandon) begin
+        if (!flag_nxt.sent && flag_nxt.abandon) begin
           phase_nxt = PH_STAGE;
         end else if (i_alloc_rsp_valid) begin
           flag_nxt.sent        = 1'b0;
