@@ -45,6 +45,7 @@ test:
 	@if [ ! -f dv/Makefile ]; then echo "test: dv/Makefile is missing, no tests can run"; exit 1; fi
 	$(MAKE) -C dv test
 
+# every build, then no combinational path from an input to an output of the block
 elab:
 	for build in $(BUILDS); do \
 	  list=$${build%%:*}; top=$${build##*:}; \
@@ -52,6 +53,7 @@ elab:
 	  ELAB_TOP=$$top ELAB_FILE_LIST=$$list ELAB_DIR=$(BUILD)/elab/$$top \
 	    yosys -q -l $(BUILD)/elab/$$top/elab.log -c scripts/elab.tcl; \
 	done
+	ELAB_TOP=$(TOP) ELAB_DIR=$(BUILD)/elab/$(TOP) yosys -q -c scripts/io_paths.tcl
 
 # planted faults of the units listed in dv/mutants/enabled_units.txt
 mutants:

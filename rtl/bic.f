@@ -9,6 +9,7 @@ rtl/host/bic_host_axi_alloc.sv
 rtl/host/bic_host_axi_queue.sv
 rtl/host/bic_host_axi_check.sv
 rtl/host/bic_host_axi_rd.sv
+rtl/host/bic_host_axi_stream.sv
 rtl/host/bic_host_axi_wr.sv
 rtl/host/bic_host_axi.sv
 rtl/host/bic_hazard_slots.sv

@@ -70,30 +70,57 @@ module bic_host_axi
   localparam int CLASS_W = $clog2(LINE_W + 1);
   localparam int INTAKE_DEPTH = 8;
   localparam int ERR_DEPTH = 4;
+  // a read tag is freed once its last beat is in the R queue, so up to four more reads
+  // can be unanswered at the port than there are tags
+  localparam int OPEN_READS = READ_TAGS + 4;
+  localparam int OPEN_W = $clog2(OPEN_READS + 1);
 
-  logic      live_r;
-  logic      live;
-  logic      room;
-  logic      intake_room;
-  logic      intake_empty;
-  logic      err_room;
-  logic      err_empty;
-  logic      rd_idle;
-  logic      wr_idle;
+  typedef struct packed {
+    logic [ID_W-1:0]        id;
+    logic [HOST_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
+    logic                   enable;
+  } ar_t;
 
-  logic      rd_acc_valid;
-  host_req_t rd_acc_req;
-  logic      rd_acc_reject;
-  err_rec_t  rd_acc_err;
-  logic      wr_acc_valid;
-  host_req_t wr_acc_req;
-  logic      wr_acc_reject;
-  err_rec_t  wr_acc_err;
+  logic                   live_r;
+  logic                   room;
+  logic                   intake_room;
+  logic                   intake_empty;
+  logic                   err_room;
+  logic                   err_empty;
+  logic                   rd_idle;
+  logic                   wr_idle;
 
-  logic      rd_cpl_valid;
-  logic      wr_cpl_valid;
-  logic      rd_valid;
-  logic      wr_rsp_valid;
+  logic                   rd_acc_valid;
+  host_req_t              rd_acc_req;
+  logic                   rd_acc_reject;
+  err_rec_t               rd_acc_err;
+  logic                   wr_acc_valid;
+  host_req_t              wr_acc_req;
+  logic                   wr_acc_reject;
+  err_rec_t               wr_acc_err;
+
+  logic                   rd_cpl_valid;
+  logic                   wr_cpl_valid;
+  logic                   rd_valid;
+  logic                   wr_rsp_valid;
+
+  // read ingress
+  logic                   ar_ready_r;
+  logic                   ar_held_r;
+  ar_t                    ar_held_data_r;
+  logic                   ar_take;
+  logic                   ar_valid;
+  ar_t                    ar_in;
+  ar_t                    ar;
+  logic                   rd_arready;
+  logic                   ar_held_nxt;
+  logic      [OPEN_W-1:0] open_reads_r;
+  logic      [OPEN_W-1:0] open_reads_nxt;
+  cfg_t                   rd_cfg;
+  logic                   wr_defer_next;
 
   // nothing is accepted in the first cycle after reset
   always_ff @(posedge i_clk) begin
@@ -104,8 +131,57 @@ module bic_host_axi
     end
   end
 
-  assign live         = i_rst_n && live_r;
-  assign room         = intake_room && err_room;
+  assign room           = intake_room && err_room;
+
+  // AR READY comes from a flop. A request that the read half cannot take at once waits in
+  // the held register with ENABLE as sampled at its handshake. A later write to its page is
+  // deferred by the write half until the read has gone in, and AR stays closed while a write
+  // is deferred, so acceptance order is kept both ways.
+  assign ar_in.id       = i_host_arid;
+  assign ar_in.addr     = i_host_araddr;
+  assign ar_in.len      = i_host_arlen;
+  assign ar_in.size     = i_host_arsize;
+  assign ar_in.burst    = i_host_arburst;
+  assign ar_in.enable   = i_cfg.enable;
+
+  assign o_host_arready = ar_ready_r;
+  assign ar_take        = i_host_arvalid && ar_ready_r;
+  assign ar_valid       = ar_held_r || ar_take;
+  assign ar             = ar_held_r ? ar_held_data_r : ar_in;
+  assign ar_held_nxt    = ar_valid && !rd_arready;
+
+  always_comb begin
+    rd_cfg = i_cfg;
+    rd_cfg.enable = ar.enable;
+  end
+
+  always_comb begin
+    open_reads_nxt = open_reads_r;
+    if (ar_take) begin
+      open_reads_nxt = open_reads_nxt + 1'b1;
+    end
+    if (o_host_rvalid && i_host_rready && o_host_rlast) begin
+      open_reads_nxt = open_reads_nxt - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_ready_r   <= 1'b0;
+      ar_held_r    <= 1'b0;
+      open_reads_r <= '0;
+    end else begin
+      ar_ready_r   <= !ar_held_nxt && !wr_defer_next && (32'(open_reads_nxt) < OPEN_READS);
+      ar_held_r    <= ar_held_nxt;
+      open_reads_r <= open_reads_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!ar_held_r) begin
+      ar_held_data_r <= ar_in;
+    end
+  end
 
   // steering by direction and source
   assign rd_cpl_valid = i_cpl_valid && !i_cpl_tag[TAG_W-1];
@@ -126,8 +202,11 @@ module bic_host_axi
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (i_cfg),
-      .i_live        (live),
+      .i_live        (live_r),
       .i_room        (room),
+      .i_hold_valid  (ar_held_r),
+      .i_hold_page   (ar_held_data_r.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
+      .o_defer_next  (wr_defer_next),
       .i_host_awvalid(i_host_awvalid),
       .o_host_awready(o_host_awready),
       .i_host_awid   (i_host_awid),
@@ -171,16 +250,16 @@ module bic_host_axi
   ) u_rd (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_live        (live),
+      .i_cfg         (rd_cfg),
+      .i_live        (live_r),
       .i_room        (room),
-      .i_host_arvalid(i_host_arvalid),
-      .o_host_arready(o_host_arready),
-      .i_host_arid   (i_host_arid),
-      .i_host_araddr (i_host_araddr),
-      .i_host_arlen  (i_host_arlen),
-      .i_host_arsize (i_host_arsize),
-      .i_host_arburst(i_host_arburst),
+      .i_host_arvalid(ar_valid),
+      .o_host_arready(rd_arready),
+      .i_host_arid   (ar.id),
+      .i_host_araddr (ar.addr),
+      .i_host_arlen  (ar.len),
+      .i_host_arsize (ar.size),
+      .i_host_arburst(ar.burst),
       .o_host_rvalid (o_host_rvalid),
       .i_host_rready (i_host_rready),
       .o_host_rid    (o_host_rid),
@@ -245,12 +324,18 @@ module bic_host_axi
     o_stat[STAT_HOST_ERR] = o_err_valid;
   end
 
-  assign o_idle = rd_idle && wr_idle && intake_empty && err_empty;
+  assign o_idle = rd_idle && wr_idle && intake_empty && err_empty && !ar_held_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) !i_rst_n |->
-      !o_host_awready && !o_host_wready && !o_host_arready)
+  // the READY flops clear at a reset edge and stay low for the cycle after reset
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_host_awready && !o_host_wready && !o_host_arready)
   else $error("bic_host_axi: ready asserted in reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_held_r |-> !o_host_arready)
+  else $error("bic_host_axi: AR ready while a request is held");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(open_reads_r) <= OPEN_READS)
+  else $error("bic_host_axi: more reads open than tags and the R queue allow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       i_rst_n

@@ -9,6 +9,9 @@ module bic_host_axi_wr
     input  cfg_t                        i_cfg,
     input  logic                        i_live,
     input  logic                        i_room,
+    input  logic                        i_hold_valid,
+    input  logic      [     PAGE_W-1:0] i_hold_page,
+    output logic                        o_defer_next,
     input  logic                        i_host_awvalid,
     output logic                        o_host_awready,
     input  logic      [       ID_W-1:0] i_host_awid,
@@ -51,9 +54,6 @@ module bic_host_axi_wr
 
   localparam int CLASSES = LINE_W + 1;
   localparam int AW_DEPTH = 4;
-  localparam int OUT_DEPTH = 3;
-  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int GRANT_COUNT_W = $clog2(WRITE_TAGS + 1);
   localparam int AW_COUNT_W = $clog2(AW_DEPTH + 1);
   localparam int FREE_STREAM = 0;
   localparam int FREE_CPL = 1;
@@ -79,18 +79,10 @@ module bic_host_axi_wr
     block_t          block;
   } tag_info_t;
 
-  typedef struct packed {
-    logic [STRB_W-1:0] strb;
-    logic [DATA_W-1:0] data;
-  } beat_t;
-
   /* verilator lint_off UNUSEDSIGNAL */
   // used by assertions only
   logic                                          buffer_empty;
-  logic                                          grant_ready;
-  logic                                          out_ready;
   logic       [   AW_COUNT_W-1:0]                aw_count;
-  logic       [GRANT_COUNT_W-1:0]                grant_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tag table
@@ -134,56 +126,27 @@ module bic_host_axi_wr
   logic                                          alloc_take;
   logic                                          store;
   logic                                          accept;
+  logic                                          hold_conflict;
+  logic                                          defer_start;
+  logic                                          defer_r;
+  cfg_t                                          check_cfg;
   logic       [    BUF_IDX_W-1:0]                store_slot;
   logic       [   WRITE_TAGS-1:0]                leader;
   logic                                          new_blocked;
 
   // data out toward memory
-  logic                                          queued_valid;
-  logic       [       WTAG_W-1:0]                queued_tag;
-  logic                                          queue_push;
-  logic                                          grant_valid;
-  logic       [       WTAG_W-1:0]                grant_tag;
-  logic                                          stream_valid_r;
-  logic       [       WTAG_W-1:0]                stream_tag_r;
-  block_t                                        stream_info_r;
-  logic       [       LINE_W-1:0]                stream_beat_r;
-  logic                                          stream_take;
-  logic       [       WTAG_W-1:0]                stream_tag;
-  block_t                                        stream_info;
-  logic       [       LINE_W-1:0]                stream_beat;
-  logic                                          stream_issue;
-  logic                                          out_credit;
+  logic       [   WRITE_TAGS-1:0]                granted_r;
+  logic       [    BUF_IDX_W-1:0]                tag_base         [WRITE_TAGS];
+  logic       [      CLASS_W-1:0]                tag_class        [WRITE_TAGS];
+  logic       [       LINE_W-1:0]                tag_len          [WRITE_TAGS];
   logic                                          ram_read;
   logic       [    BUF_IDX_W-1:0]                ram_raddr;
-  logic                                          stream_busy;
-  logic                                          direct;
-  logic                                          hit_read;
-  logic                                          hit_hold;
-  logic                                          early_offer;
-  logic                                          early_take;
-  logic                                          land_nxt;
-  logic       [   WRITE_TAGS-1:0]                granted_r;
-  logic                                          order_valid;
-  logic       [       WTAG_W-1:0]                order_tag;
-  logic                                          order_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // used by assertions only
-  logic                                          order_ready;
-  logic       [GRANT_COUNT_W-1:0]                order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                          cand_valid;
-  logic       [       WTAG_W-1:0]                idle_tag;
-  logic                                          hold_valid_r;
-  logic       [       WTAG_W-1:0]                hold_tag_r;
-  logic                                          stream_last;
+  logic       [STRB_W+DATA_W-1:0]                ram_rdata;
   logic                                          stream_done;
-  logic                                          land_r;
-  beat_t                                         ram_rdata;
-  logic                                          out_valid;
-  logic                                          out_push;
-  beat_t                                         out_head;
-  logic       [  OUT_COUNT_W-1:0]                out_count;
+  logic       [       WTAG_W-1:0]                stream_tag;
+  logic       [    BUF_IDX_W-1:0]                stream_base;
+  logic       [      CLASS_W-1:0]                stream_class;
+  logic                                          stream_busy;
 
   // responses
   logic       [   WRITE_TAGS-1:0]                b_ready_vec;
@@ -215,7 +178,7 @@ module bic_host_axi_wr
   assign aw_in.len   = i_host_awlen;
   assign aw_in.size  = i_host_awsize;
   assign aw_in.burst = i_host_awburst;
-  assign o_host_awready = i_live && aw_ready;
+  assign o_host_awready = aw_ready;
 
   bic_fifo #(
       .WIDTH($bits(aw_t)),
@@ -223,7 +186,7 @@ module bic_host_axi_wr
   ) u_aw (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_host_awvalid && i_live),
+      .i_valid(i_host_awvalid),
       .o_ready(aw_ready),
       .i_data (aw_in),
       .o_valid(head_valid),
@@ -232,11 +195,17 @@ module bic_host_axi_wr
       .o_count(aw_count)
   );
 
-  // the checks use the head, so enable and fatal apply at acceptance
+  // the checks use the head, so enable and fatal apply at acceptance; a deferred write was
+  // judged enabled at its last beat
+  always_comb begin
+    check_cfg = i_cfg;
+    check_cfg.enable = i_cfg.enable || defer_r;
+  end
+
   bic_host_axi_check #(
       .CLASS_W(CLASS_W)
   ) u_check (
-      .i_cfg      (i_cfg),
+      .i_cfg      (check_cfg),
       .i_line_addr(head.addr[HOST_ADDR_W-1:LINE_OFS_W]),
       .i_len      (head.len),
       .i_size     (head.size),
@@ -283,12 +252,19 @@ module bic_host_axi_wr
   // last beat only, so a write that straddles a change of ENABLE keeps all of its data
   assign head_last = (beat_r == head.len);
   assign need_block = !head_owns_r && !shape_bad && !(head_last && reject);
-  assign o_host_wready = i_live && head_valid && (!need_block || block_ready) &&
+  assign o_host_wready = i_live && head_valid && !defer_r && (!need_block || block_ready) &&
       (!head_last || (tag_avail && i_room));
   assign beat_take = i_host_wvalid && o_host_wready;
   assign alloc_take = beat_take && need_block;
   assign store = beat_take && (head_owns_r || need_block) && !(head_last && reject);
-  assign accept = beat_take && head_last;
+
+  // A read held at the AR port was accepted first. A write to its page takes its last beat
+  // but is accepted only after the read has left the hold, to keep acceptance order.
+  assign hold_conflict = i_hold_valid && (i_hold_page == page);
+  assign defer_start = beat_take && head_last && hold_conflict && !reject;
+  assign accept = (beat_take && head_last && !defer_start) ||
+      (defer_r && !hold_conflict && tag_avail && i_room);
+  assign o_defer_next = defer_start || (defer_r && !accept);
   assign base_cur = head_owns_r ? head_base_r : block_base;
   assign store_slot = base_cur | BUF_IDX_W'((start + beat_r[LINE_W-1:0]) & class_mask(size_class));
 
@@ -296,9 +272,17 @@ module bic_host_axi_wr
     if (!i_rst_n) begin
       beat_r      <= '0;
       head_owns_r <= 1'b0;
+      defer_r     <= 1'b0;
+    end else if (defer_start) begin
+      head_owns_r <= 1'b1;
+      defer_r     <= 1'b1;
     end else if (beat_take) begin
       beat_r <= head_last ? '0 : beat_r + 1'b1;
       head_owns_r <= !head_last && (head_owns_r || alloc_take);
+    end else if (accept) begin
+      beat_r      <= '0;
+      head_owns_r <= 1'b0;
+      defer_r     <= 1'b0;
     end
   end
 
@@ -309,7 +293,7 @@ module bic_host_axi_wr
   end
 
   bic_ram_1r1w #(
-      .WIDTH($bits(beat_t)),
+      .WIDTH(STRB_W + DATA_W),
       .DEPTH(WBUF_BEATS)
   ) u_buffer (
       .i_clk  (i_clk),
@@ -348,8 +332,8 @@ module bic_host_axi_wr
   // buffer blocks return after streaming, on an error completion, or on a late rejection
   always_comb begin
     free_valid[FREE_STREAM] = stream_done;
-    free_base[FREE_STREAM]  = stream_info.base;
-    free_class[FREE_STREAM] = stream_info.size_class;
+    free_base[FREE_STREAM]  = stream_base;
+    free_class[FREE_STREAM] = stream_class;
     free_valid[FREE_CPL]    = i_cpl_valid && owns_r[i_cpl_tag];
     free_base[FREE_CPL]     = info_r[i_cpl_tag].block.base;
     free_class[FREE_CPL]    = info_r[i_cpl_tag].block.size_class;
@@ -358,140 +342,42 @@ module bic_host_axi_wr
     free_class[FREE_REJECT] = size_class;
   end
 
-  // grants in order, one burst streamed at a time
-  // a grant that finds the stream idle and nothing queued starts it at once
-  assign queue_push = i_wgrant_valid && (queued_valid || stream_valid_r);
-
-  bic_fifo #(
-      .WIDTH(WTAG_W),
-      .DEPTH(WRITE_TAGS)
-  ) u_grant (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(queue_push),
-      .o_ready(grant_ready),
-      .i_data (i_wgrant_tag),
-      .o_valid(queued_valid),
-      .i_ready(stream_take),
-      .o_data (queued_tag),
-      .o_count(grant_count)
-  );
-
-  assign grant_valid = queued_valid || i_wgrant_valid;
-  assign grant_tag   = queued_valid ? queued_tag : i_wgrant_tag;
-  assign stream_take = !stream_valid_r && grant_valid;
-  assign stream_tag  = stream_valid_r ? stream_tag_r : grant_tag;
-  assign stream_info = stream_valid_r ? stream_info_r : info_r[grant_tag].block;
-  assign stream_beat = stream_valid_r ? stream_beat_r : '0;
-  assign stream_last = (stream_beat == stream_info.len);
-  assign stream_busy = stream_valid_r || queued_valid;
-  assign out_credit  = (32'(out_count) + 32'(land_r)) < OUT_DEPTH;
-
-  // oldest accepted write still holding unstreamed data, the likely next grant
-  // the queue only gives hints, so a push into a full queue is dropped
-  assign order_pop   = order_valid && (granted_r[order_tag] || !owns_r[order_tag]);
-  assign cand_valid  = order_valid && owns_r[order_tag] && !granted_r[order_tag];
-
-  bic_fifo #(
-      .WIDTH(WTAG_W),
-      .DEPTH(WRITE_TAGS)
-  ) u_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(accept && !reject),
-      .o_ready(order_ready),
-      .i_data (new_tag),
-      .o_valid(order_valid),
-      .i_ready(order_pop),
-      .o_data (order_tag),
-      .o_count(order_count)
-  );
-
-  // while the stream is idle the RAM output holds the first beat of the likely next grant,
-  // so a matching grant can hand that beat over in its own cycle; the RAM enable and address
-  // never wait for the grant valid, which arrives late in the cycle
-  assign idle_tag = hold_valid_r ? hold_tag_r : (cand_valid ? order_tag : i_wgrant_tag);
-  assign ram_raddr = stream_busy ? (stream_info.base | BUF_IDX_W'(stream_beat)) :
-      info_r[idle_tag].block.base;
-  assign ram_read = out_credit && (stream_busy || !hold_valid_r);
-
-  assign direct = i_wgrant_valid && !stream_busy;
-  assign hit_read = direct && !hold_valid_r && out_credit && (i_wgrant_tag == idle_tag);
-  assign hit_hold = direct && hold_valid_r && (i_wgrant_tag == hold_tag_r);
-  assign early_offer = hit_hold && !land_r && !out_valid;
-  assign early_take = early_offer && i_wd_ready;
-
+  // write data toward the memory port
   always_comb begin
-    if (stream_busy) begin
-      stream_issue = out_credit;
-      land_nxt     = out_credit;
-    end else begin
-      stream_issue = hit_read || (hit_hold && (early_take || out_credit));
-      land_nxt     = hit_read || (hit_hold && !early_take && out_credit);
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      tag_base[tag]  = info_r[tag].block.base;
+      tag_class[tag] = info_r[tag].block.size_class;
+      tag_len[tag]   = info_r[tag].block.len;
     end
   end
 
-  assign stream_done = stream_issue && stream_last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stream_valid_r <= 1'b0;
-      stream_beat_r  <= '0;
-      land_r         <= 1'b0;
-      hold_valid_r   <= 1'b0;
-    end else begin
-      if (stream_take) begin
-        stream_valid_r <= !stream_done;
-        stream_beat_r  <= stream_issue ? LINE_W'(1) : '0;
-      end else if (stream_valid_r && stream_issue) begin
-        stream_valid_r <= !stream_last;
-        stream_beat_r  <= stream_beat_r + 1'b1;
-      end
-      land_r <= land_nxt;
-      if (stream_busy) begin
-        hold_valid_r <= hold_valid_r && !ram_read;
-      end else if (!hold_valid_r) begin
-        hold_valid_r <= ram_read && cand_valid && !hit_read;
-      end else begin
-        hold_valid_r <= !direct && owns_r[hold_tag_r];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!stream_busy && !hold_valid_r) begin
-      hold_tag_r <= order_tag;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stream_take) begin
-      stream_tag_r  <= grant_tag;
-      stream_info_r <= info_r[grant_tag].block;
-    end
-  end
-
-  // a landing beat goes out straight from the RAM when the queue is empty
-  assign out_push = land_r && (out_valid || !i_wd_ready);
-
-  bic_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_push),
-      .o_ready(out_ready),
-      .i_data (ram_rdata),
-      .o_valid(out_valid),
-      .i_ready(i_wd_ready),
-      .o_data (out_head),
-      .o_count(out_count)
+  bic_host_axi_stream #(
+      .CLASS_W(CLASS_W)
+  ) u_stream (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_base        (tag_base),
+      .i_class       (tag_class),
+      .i_len         (tag_len),
+      .i_owns        (owns_r),
+      .i_granted     (granted_r),
+      .i_accept_valid(accept && !reject),
+      .i_accept_tag  (new_tag),
+      .i_wgrant_valid(i_wgrant_valid),
+      .i_wgrant_tag  (i_wgrant_tag),
+      .o_ram_read    (ram_read),
+      .o_ram_raddr   (ram_raddr),
+      .i_ram_rdata   (ram_rdata),
+      .o_done_valid  (stream_done),
+      .o_done_tag    (stream_tag),
+      .o_done_base   (stream_base),
+      .o_done_class  (stream_class),
+      .o_wd_valid    (o_wd_valid),
+      .o_wd_data     (o_wd_data),
+      .o_wd_strb     (o_wd_strb),
+      .i_wd_ready    (i_wd_ready),
+      .o_busy        (stream_busy)
   );
-
-  assign o_wd_valid = out_valid || land_r || early_offer;
-  assign o_wd_data  = out_valid ? out_head.data : ram_rdata.data;
-  assign o_wd_strb  = out_valid ? out_head.strb : ram_rdata.strb;
 
   // write responses, round robin over tags that are done and first of their ID
   // a memory response of a tag that is first of its ID competes in the cycle it arrives
@@ -632,8 +518,7 @@ module bic_host_axi_wr
   end
 
   assign o_id_of_tag = info_r[i_id_tag].id;
-  assign o_idle = (busy_r == '0) && !bvalid_r && !stream_valid_r && !queued_valid && !land_r &&
-      !out_valid;
+  assign o_idle = (busy_r == '0) && !defer_r && !bvalid_r && !stream_busy;
 
 `ifndef SYNTHESIS
   int unsigned age_r[WRITE_TAGS];
@@ -675,11 +560,15 @@ module bic_host_axi_wr
   ))
   else $error("bic_host_axi_wr: B changed while stalled");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) defer_r |-> head_valid && head_last &&
+      head_owns_r && !beat_take)
+  else $error("bic_host_axi_wr: deferred write lost its head");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_host_wlast == head_last)
   else $error("bic_host_axi_wr: WLAST does not match AWLEN");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgrant_valid |->
-      grant_ready && busy_r[i_wgrant_tag] && owns_r[i_wgrant_tag] && !granted_r[i_wgrant_tag] &&
+      busy_r[i_wgrant_tag] && owns_r[i_wgrant_tag] && !granted_r[i_wgrant_tag] &&
       !done_r[i_wgrant_tag])
   else $error("bic_host_axi_wr: grant for a tag without buffered data");
 
@@ -691,11 +580,7 @@ module bic_host_axi_wr
       busy_r[i_cpl_tag] && !granted_r[i_cpl_tag] && !done_r[i_cpl_tag])
   else $error("bic_host_axi_wr: completion of a tag not waiting for one");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_ready)
-  else $error("bic_host_axi_wr: data queue overflow");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(aw_count) <= AW_DEPTH &&
-      32'(grant_count) <= WRITE_TAGS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(aw_count) <= AW_DEPTH)
   else $error("bic_host_axi_wr: queue count beyond depth");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid && i_cpl_valid |->

@@ -188,7 +188,7 @@ module bic_mem_rd
   assign o_mem_arburst = AXI_BURST_INCR;
 
   // read data, a request is complete when the last beat of both its parts has arrived
-  assign o_mem_rready = rready_r && i_rst_n;
+  assign o_mem_rready = rready_r;
   assign beat = i_mem_rvalid && o_mem_rready;
   assign partner = partner_r[i_mem_rid];
   assign request_last = i_mem_rlast && (!split_r[i_mem_rid] || done_r[partner]);

@@ -300,10 +300,11 @@ module bic_mem_wr
 
   assign o_mem_wdata = w_out.data;
   assign o_mem_wstrb = w_out.strb;
-  assign o_mem_wlast = w_out.last;
+  // the payload flops have no reset, so LAST is masked while W is idle
+  assign o_mem_wlast = w_out.last && o_mem_wvalid;
 
   // write responses, a split request answers once after both parts
-  assign o_mem_bready = bready_r && i_rst_n;
+  assign o_mem_bready = bready_r;
   assign response = i_mem_bvalid && o_mem_bready;
   assign partner = partner_r[i_mem_bid];
   assign request_done = !split_r[i_mem_bid] || done_r[partner];
