@@ -25,6 +25,7 @@ rtl/meta/bic_meta_cache.sv
 rtl/mem/bic_mem_arb.sv
 rtl/mem/bic_mem_ids.sv
 rtl/mem/bic_mem_cap.sv
+rtl/mem/bic_mem_split.sv
 rtl/mem/bic_mem_rd.sv
 rtl/mem/bic_mem_wr.sv
 rtl/mem/bic_mem_port.sv

@@ -1,4 +1,6 @@
-module bic_ram_1p #(
+module bic_ram_1p
+  import bic_pkg::*;
+#(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256
 ) (
@@ -12,99 +14,10 @@ module bic_ram_1p #(
 
   localparam int ADDR_WIDTH = $clog2(DEPTH);
 `ifdef SYNTHESIS
-  localparam int MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+  localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
-
-  // one-port macros of the platform, area with placement halo in units of 0.01 um2
-  localparam int MACRO_KINDS = 15;
-
-  function automatic int macro_width(int kind);
-    case (kind)
-      0: return 256;
-      1: return 256;
-      2: return 64;
-      3: return 39;
-      4: return 32;
-      5: return 34;
-      6: return 21;
-      7: return 25;
-      8: return 28;
-      9: return 128;
-      10: return 64;
-      11: return 8;
-      12: return 46;
-      13: return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  function automatic int macro_depth_log2(int kind);
-    case (kind)
-      0: return 8;
-      1: return 6;
-      2: return 7;
-      3: return 11;
-      4: return 8;
-      5: return 8;
-      6: return 6;
-      7: return 6;
-      8: return 6;
-      9: return 8;
-      10: return 8;
-      11: return 9;
-      12: return 5;
-      13: return 6;
-      default: return 6;
-    endcase
-  endfunction
-
-  function automatic int macro_area(int kind);
-    case (kind)
-      0: return 327800;
-      1: return 189230;
-      2: return 53043;
-      3: return 415070;
-      4: return 56856;
-      5: return 59478;
-      6: return 14455;
-      7: return 17110;
-      8: return 18630;
-      9: return 182336;
-      10: return 95312;
-      11: return 37628;
-      12: return 15322;
-      13: return 14166;
-      default: return 15033;
-    endcase
-  endfunction
-
-  function automatic int tile_count(int kind);
-    int columns;
-    int rows;
-    columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    rows = (DEPTH + (1 << macro_depth_log2(kind)) - 1) / (1 << macro_depth_log2(kind));
-    return columns * rows;
-  endfunction
-
-  // least placed area, then fewest macros
-  function automatic int pick_macro();
-    int best;
-    int best_area;
-    int area;
-    best = 0;
-    best_area = tile_count(0) * macro_area(0);
-    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
-      area = tile_count(kind) * macro_area(kind);
-      if (area < best_area || (area == best_area && tile_count(kind) < tile_count(best))) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
 
   if (!USE_MACRO) begin : g_flop
     logic [WIDTH-1:0] memory_r[DEPTH];
@@ -122,9 +35,9 @@ module bic_ram_1p #(
 
     assign o_rdata = rdata_r;
   end else begin : g_macro
-    localparam int KIND = pick_macro();
-    localparam int TILE_WIDTH = macro_width(KIND);
-    localparam int TILE_ADDR_WIDTH = macro_depth_log2(KIND);
+    localparam int KIND = ram_pick_macro(RAM_1P_FIRST, RAM_1P_KINDS, WIDTH, DEPTH);
+    localparam int TILE_WIDTH = ram_macro_width(RAM_1P_FIRST + KIND);
+    localparam int TILE_ADDR_WIDTH = ram_macro_depth_log2(RAM_1P_FIRST + KIND);
     localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROWS = (DEPTH + (1 << TILE_ADDR_WIDTH) - 1) / (1 << TILE_ADDR_WIDTH);
     localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;

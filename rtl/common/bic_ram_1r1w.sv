@@ -1,4 +1,6 @@
-module bic_ram_1r1w #(
+module bic_ram_1r1w
+  import bic_pkg::*;
+#(
     parameter int WIDTH = 32,
     parameter int DEPTH = 128
 ) (
@@ -14,63 +16,10 @@ module bic_ram_1r1w #(
   localparam int ADDR_WIDTH = $clog2(DEPTH);
 
 `ifdef SYNTHESIS
-  localparam int MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+  localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
-
-  // register file macros of the platform, area with placement halo in units of 0.01 um2
-  localparam int MACRO_KINDS = 3;
-
-  function automatic int macro_width(int kind);
-    case (kind)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic int macro_depth_log2(int kind);
-    case (kind)
-      0: return 7;
-      1: return 6;
-      default: return 5;
-    endcase
-  endfunction
-
-  function automatic int macro_area(int kind);
-    case (kind)
-      0: return 46474;
-      1: return 39552;
-      default: return 20966;
-    endcase
-  endfunction
-
-  function automatic int tile_count(int kind);
-    int columns;
-    int rows;
-    columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    rows = (DEPTH + (1 << macro_depth_log2(kind)) - 1) / (1 << macro_depth_log2(kind));
-    return columns * rows;
-  endfunction
-
-  // least placed area, then fewest macros
-  function automatic int pick_macro();
-    int best;
-    int best_area;
-    int area;
-    best = 0;
-    best_area = tile_count(0) * macro_area(0);
-    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
-      area = tile_count(kind) * macro_area(kind);
-      if (area < best_area || (area == best_area && tile_count(kind) < tile_count(best))) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
 
   if (!USE_MACRO) begin : g_flop
     logic [WIDTH-1:0] memory_r[DEPTH];
@@ -90,9 +39,9 @@ module bic_ram_1r1w #(
 
     assign o_rdata = rdata_r;
   end else begin : g_macro
-    localparam int KIND = pick_macro();
-    localparam int TILE_WIDTH = macro_width(KIND);
-    localparam int TILE_ADDR_WIDTH = macro_depth_log2(KIND);
+    localparam int KIND = ram_pick_macro(RAM_1R1W_FIRST, RAM_1R1W_KINDS, WIDTH, DEPTH);
+    localparam int TILE_WIDTH = ram_macro_width(RAM_1R1W_FIRST + KIND);
+    localparam int TILE_ADDR_WIDTH = ram_macro_depth_log2(RAM_1R1W_FIRST + KIND);
     localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROWS = (DEPTH + (1 << TILE_ADDR_WIDTH) - 1) / (1 << TILE_ADDR_WIDTH);
     localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;

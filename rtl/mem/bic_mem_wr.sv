@@ -41,7 +41,6 @@ module bic_mem_wr
 
   localparam int SRC_INDEX_W = $clog2(WR_SRCS);
   localparam int AW_W = MEM_ID_W + MEM_ADDR_W + AXI_LEN_W;
-  localparam int PAGE_NUM_W = MEM_ADDR_W - PAGE_OFS_W;
   localparam int W_W = DATA_W + STRB_W + 1;
   localparam int WQ_W = SRC_W + LINE_W + 1;
 
@@ -65,152 +64,98 @@ module bic_mem_wr
   } w_t;
 
   // grant
-  logic                                                 issue_ok;
-  logic                                                 id_a_valid;
-  logic                                                 id_b_valid;
-  logic        [            MEM_ID_W-1:0]               id_a;
-  logic        [            MEM_ID_W-1:0]               id_b;
-  logic        [          MEM_WRITES-1:0]               busy;
-  logic                                                 grant_valid;
-  logic        [         SRC_INDEX_W-1:0]               grant_index;
-  mem_req_t                                             grant_req;
-  logic                                                 grant_cross;
-  logic        [              LINE_W-1:0]               grant_split_len;
-  logic        [              LINE_W-1:0]               grant_line;
-  logic        [              LINE_W-1:0]               first_len;
-
-  // second part of a request that crosses a page
-  logic                                                 split_valid_r;
-  logic        [            MEM_ID_W-1:0]               split_id_r;
-  logic        [          PAGE_NUM_W-1:0]               split_page_r;
-  logic        [              LINE_W-1:0]               split_len_r;
-  logic        [               SRC_W-1:0]               split_src_r;
-  logic                                                 split_mig_r;
+  logic                                   grant_valid;
+  logic        [         SRC_INDEX_W-1:0] grant_index;
+  logic        [          MEM_WRITES-1:0] busy;
+  logic                                   split_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the write side keeps no beat position and no class per id
+  logic                                   grant_cross;
+  logic        [              LINE_W-1:0] grant_line;
+  logic        [            MEM_ID_W-1:0] id_a;
+  logic        [            MEM_ID_W-1:0] id_b;
+  logic                                   response_mig;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // address channel
-  logic                                                 aw_ready;
-  logic                                                 aw_push;
-  aw_t                                                  aw_in;
-  aw_t                                                  aw_out;
-  wq_t                                                  wq_in;
+  logic                                   aw_ready;
+  logic                                   aw_push;
+  aw_t                                    aw_in;
+  aw_t                                    aw_out;
+  wq_t                                    wq_in;
 
   // data channel
-  logic                                                 wq_ready;
-  logic                                                 wq_push;
-  logic                                                 wq_valid;
-  wq_t                                                  wq_head;
-  logic                                                 wq_pop;
-  logic        [$clog2(MEM_WRITES+1)-1:0]               wq_count;
-  logic        [              LINE_W-1:0]               w_count_r;
-  logic                                                 w_ready;
-  logic                                                 w_take;
-  logic                                                 w_early;
-  logic        [         SRC_INDEX_W-1:0]               w_src;
-  w_t                                                   w_in;
-  w_t                                                   w_out;
+  logic                                   wq_ready;
+  logic                                   wq_push;
+  logic                                   wq_valid;
+  wq_t                                    wq_head;
+  logic                                   wq_pop;
+  logic        [$clog2(MEM_WRITES+1)-1:0] wq_count;
+  logic        [              LINE_W-1:0] w_count_r;
+  logic                                   w_ready;
+  logic                                   w_take;
+  logic                                   w_early;
+  logic        [         SRC_INDEX_W-1:0] w_src;
+  w_t                                     w_in;
+  w_t                                     w_out;
 
   // id table
-  logic        [          MEM_WRITES-1:0][   SRC_W-1:0] src_r;
-  logic        [          MEM_WRITES-1:0][   CTX_W-1:0] ctx_r;
-  logic        [          MEM_WRITES-1:0]               split_r;
-  logic        [          MEM_WRITES-1:0][MEM_ID_W-1:0] partner_r;
-  logic        [          MEM_WRITES-1:0]               done_r;
-  logic        [          MEM_WRITES-1:0]               err_r;
+  logic        [          MEM_WRITES-1:0] err_r;
 
   // response channel
-  logic                                                 bready_r;
-  logic                                                 response;
-  logic                                                 response_err;
-  logic        [            MEM_ID_W-1:0]               partner;
-  logic                                                 request_done;
-  logic        [          MEM_WRITES-1:0]               release_mask;
-  logic                                                 rsp_valid_r;
-  mem_wr_rsp_t                                          rsp_r;
+  logic                                   bready_r;
+  logic                                   response;
+  logic                                   response_err;
+  logic                                   response_split;
+  logic        [            MEM_ID_W-1:0] partner;
+  logic                                   request_done;
+  logic        [               SRC_W-1:0] response_src;
+  logic        [               CTX_W-1:0] response_ctx;
+  logic                                   rsp_valid_r;
+  mem_wr_rsp_t                            rsp_r;
 
-  // nothing is granted in a reset cycle, when the registers still hold their old state
-  assign issue_ok = aw_ready && !split_valid_r && i_rst_n;
-
-  bic_mem_arb #(
+  bic_mem_split #(
       .N      (WR_SRCS),
+      .IDS    (MEM_WRITES),
       .TOKEN_W(TOKEN_W)
-  ) u_arb (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_valid          (i_req_valid),
-      .i_req            (i_req),
-      .o_ready          (o_req_ready),
-      .i_issue_ok       (issue_ok),
-      .i_one_id         (id_a_valid),
-      .i_two_ids        (id_a_valid && id_b_valid),
-      .i_tokens         (i_tokens),
-      .i_token_turn     (i_token_turn),
-      .i_unlimited      (i_unlimited),
-      .o_grant_valid    (grant_valid),
-      .o_grant_index    (grant_index),
-      .o_grant_req      (grant_req),
-      .o_grant_cross    (grant_cross),
-      .o_grant_split_len(grant_split_len),
-      .o_take_tokens    (o_take_tokens)
+  ) u_split (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .i_req        (i_req),
+      .o_req_ready  (o_req_ready),
+      .i_tokens     (i_tokens),
+      .i_token_turn (i_token_turn),
+      .i_unlimited  (i_unlimited),
+      .o_take_tokens(o_take_tokens),
+      .o_take_len   (o_take_len),
+      .i_push_ready (aw_ready),
+      .o_push       (aw_push),
+      .o_push_id    (aw_in.id),
+      .o_push_addr  (aw_in.addr),
+      .o_push_len   (aw_in.len),
+      .o_push_src   (wq_in.src),
+      .o_push_mig   (wq_in.mig),
+      .o_split_valid(split_valid),
+      .o_grant_valid(grant_valid),
+      .o_grant_index(grant_index),
+      .o_grant_cross(grant_cross),
+      .o_grant_line (grant_line),
+      .o_id_a       (id_a),
+      .o_id_b       (id_b),
+      .i_end_valid  (response),
+      .i_end_last   (1'b1),
+      .i_end_id     (i_mem_bid),
+      .o_end_request(request_done),
+      .o_end_split  (response_split),
+      .o_end_partner(partner),
+      .o_end_src    (response_src),
+      .o_end_ctx    (response_ctx),
+      .o_end_mig    (response_mig),
+      .o_busy       (busy)
   );
 
-  assign o_take_len = grant_req.len;
-  assign grant_line = grant_req.addr[PAGE_OFS_W-1:LINE_OFS_W];
-  assign first_len  = ~grant_line;
-
-  bic_mem_ids #(
-      .IDS(MEM_WRITES)
-  ) u_ids (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_take_one  (grant_valid && !grant_cross),
-      .i_take_two  (grant_valid && grant_cross),
-      .i_release   (release_mask),
-      .o_id_a      (id_a),
-      .o_id_a_valid(id_a_valid),
-      .o_id_b      (id_b),
-      .o_id_b_valid(id_b_valid),
-      .o_busy      (busy)
-  );
-
-  // first part goes out now, the second part follows in the next free cycle
-  always_comb begin
-    aw_push = grant_valid || (split_valid_r && aw_ready);
-    if (split_valid_r) begin
-      aw_in.id   = split_id_r;
-      aw_in.addr = {split_page_r + 1'b1, {PAGE_OFS_W{1'b0}}};
-      aw_in.len  = AXI_LEN_W'(split_len_r);
-      wq_in.src  = split_src_r;
-      wq_in.len  = split_len_r;
-      wq_in.mig  = split_mig_r;
-    end else begin
-      aw_in.id   = id_a;
-      aw_in.addr = grant_req.addr;
-      aw_in.len  = grant_cross ? AXI_LEN_W'(first_len) : grant_req.len;
-      wq_in.src  = SRC_W'(grant_index);
-      wq_in.len  = aw_in.len[LINE_W-1:0];
-      wq_in.mig  = grant_req.cls == CLS_MIG;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      split_valid_r <= 1'b0;
-    end else if (grant_valid) begin
-      split_valid_r <= grant_cross;
-    end else if (aw_ready) begin
-      split_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (grant_valid) begin
-      split_id_r   <= id_b;
-      split_page_r <= grant_req.addr[MEM_ADDR_W-1:PAGE_OFS_W];
-      split_len_r  <= grant_split_len;
-      split_src_r  <= SRC_W'(grant_index);
-      split_mig_r  <= grant_req.cls == CLS_MIG;
-    end
-  end
+  assign wq_in.len = aw_in.len[LINE_W-1:0];
 
   bic_skid #(
       .WIDTH(AW_W)
@@ -306,52 +251,11 @@ module bic_mem_wr
   // write responses, a split request answers once after both parts
   assign o_mem_bready = bready_r;
   assign response = i_mem_bvalid && o_mem_bready;
-  assign partner = partner_r[i_mem_bid];
-  assign request_done = !split_r[i_mem_bid] || done_r[partner];
-  assign response_err = (i_mem_bresp != AXI_RESP_OKAY) || (split_r[i_mem_bid] && err_r[partner]);
-
-  always_comb begin
-    release_mask = '0;
-    if (response && request_done) begin
-      release_mask[i_mem_bid] = 1'b1;
-      if (split_r[i_mem_bid]) begin
-        release_mask[partner] = 1'b1;
-      end
-    end
-  end
-
-  // id table
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_r <= '0;
-    end else begin
-      if (response && !request_done) begin
-        done_r[i_mem_bid] <= 1'b1;
-      end
-      if (grant_valid) begin
-        done_r[id_a] <= 1'b0;
-        if (grant_cross) begin
-          done_r[id_b] <= 1'b0;
-        end
-      end
-    end
-  end
+  assign response_err = (i_mem_bresp != AXI_RESP_OKAY) || (response_split && err_r[partner]);
 
   always_ff @(posedge i_clk) begin
     if (response) begin
       err_r[i_mem_bid] <= i_mem_bresp != AXI_RESP_OKAY;
-    end
-    if (grant_valid) begin
-      src_r[id_a]     <= SRC_W'(grant_index);
-      ctx_r[id_a]     <= grant_req.ctx;
-      split_r[id_a]   <= grant_cross;
-      partner_r[id_a] <= id_b;
-      if (grant_cross) begin
-        src_r[id_b]     <= SRC_W'(grant_index);
-        ctx_r[id_b]     <= grant_req.ctx;
-        split_r[id_b]   <= 1'b1;
-        partner_r[id_b] <= id_a;
-      end
     end
   end
 
@@ -368,8 +272,8 @@ module bic_mem_wr
 
   always_ff @(posedge i_clk) begin
     if (response && request_done) begin
-      rsp_r.src <= src_r[i_mem_bid];
-      rsp_r.ctx <= ctx_r[i_mem_bid];
+      rsp_r.src <= response_src;
+      rsp_r.ctx <= response_ctx;
       rsp_r.err <= response_err;
     end
   end
@@ -377,7 +281,7 @@ module bic_mem_wr
   assign o_wr_rsp_valid = rsp_valid_r;
   assign o_wr_rsp = rsp_r;
   assign o_mig_beat = (w_take && wq_head.mig) || (w_early && wq_in.mig);
-  assign o_idle = (busy == '0) && !split_valid_r && !o_mem_awvalid && !wq_valid && !o_mem_wvalid
+  assign o_idle = (busy == '0) && !split_valid && !o_mem_awvalid && !wq_valid && !o_mem_wvalid
       && !rsp_valid_r;
 
 `ifndef SYNTHESIS
@@ -428,20 +332,14 @@ module bic_mem_wr
   ))
   else $error("bic_mem_wr: W changed while stalled");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_early |-> grant_valid && !split_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_early |-> grant_valid && !split_valid)
   else $error("bic_mem_wr: early W beat without a grant");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |-> aw_ready && wq_ready)
   else $error("bic_mem_wr: AW pushed while full");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) response |-> busy[i_mem_bid])
-  else $error("bic_mem_wr: write response for an id that is not outstanding");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count <= $countones(busy))
   else $error("bic_mem_wr: more bursts waiting for W than writes outstanding");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> !split_valid_r)
-  else $error("bic_mem_wr: grant while the second part is pending");
 
 `endif
 

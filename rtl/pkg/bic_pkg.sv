@@ -110,16 +110,16 @@ package bic_pkg;
 
   // byte 0 of the entry in DRAM holds bits 7:0
   typedef struct packed {
-    logic [21:0]                           rsvd_hi;
-    logic [EPOCH_W-1:0]                    epoch;
-    logic [HOT_W-1:0]                      hot;
+    logic [21:0]                                 rsvd_hi;
+    logic [EPOCH_W-1:0]                          epoch;
+    logic [HOT_W-1:0]                            hot;
     logic [BLOCKS_PER_PAGE-1:0][BLOCK_LEN_W-1:0] len;
-    logic [4:0]                            rsvd_mid;
-    logic [PTR_W-1:0]                      loc;
-    logic                                  rsvd_lo;
-    size_class_e                           size_class;
-    mig_state_e                            mig;
-    tier_e                                 tier;
+    logic [4:0]                                  rsvd_mid;
+    logic [PTR_W-1:0]                            loc;
+    logic                                        rsvd_lo;
+    size_class_e                                 size_class;
+    mig_state_e                                  mig;
+    tier_e                                       tier;
   } meta_entry_t;
 
   // allocator pools
@@ -157,22 +157,22 @@ package bic_pkg;
 
   // run-time configuration, held by the register block
   typedef struct packed {
-    logic                              enable;
-    logic                              fatal;
-    logic [PAGE_CNT_W-1:0]             host_pages;
-    logic [DRAM_PAGE_CNT_W-1:0]        dram_pages;
-    logic [PTR_W-1:0]                  meta_base;
-    pool_cfg_t [POOLS-1:0]             pool;
-    logic [COUNT_W-1:0]                frame_reserve;
-    logic [COUNT_W-1:0]                frame_low_wm;
-    logic [COUNT_W-1:0]                frame_high_wm;
-    logic [COUNT_W-1:0]                ext_low_wm;
-    logic [31:0]                       epoch_len;
-    logic [HOT_W-1:0]                  promote_thresh;
-    logic [HOT_W-1:0]                  demote_thresh;
-    logic                              cap_unlimited;
-    logic [CAP_W-1:0]                  cap_beats;
-    logic [CAP_W-1:0]                  cap_interval;
+    logic                       enable;
+    logic                       fatal;
+    logic [PAGE_CNT_W-1:0]      host_pages;
+    logic [DRAM_PAGE_CNT_W-1:0] dram_pages;
+    logic [PTR_W-1:0]           meta_base;
+    pool_cfg_t [POOLS-1:0]      pool;
+    logic [COUNT_W-1:0]         frame_reserve;
+    logic [COUNT_W-1:0]         frame_low_wm;
+    logic [COUNT_W-1:0]         frame_high_wm;
+    logic [COUNT_W-1:0]         ext_low_wm;
+    logic [31:0]                epoch_len;
+    logic [HOT_W-1:0]           promote_thresh;
+    logic [HOT_W-1:0]           demote_thresh;
+    logic                       cap_unlimited;
+    logic [CAP_W-1:0]           cap_beats;
+    logic [CAP_W-1:0]           cap_interval;
   } cfg_t;
 
   // memory port clients
@@ -256,11 +256,11 @@ package bic_pkg;
   } mc_req_t;
 
   typedef enum logic [2:0] {
-    MC_HIT     = 3'd0,
-    MC_MISS    = 3'd1,
-    MC_RETRY   = 3'd2,
-    MC_BAD     = 3'd3,
-    MC_PIN_NO  = 3'd4
+    MC_HIT    = 3'd0,
+    MC_MISS   = 3'd1,
+    MC_RETRY  = 3'd2,
+    MC_BAD    = 3'd3,
+    MC_PIN_NO = 3'd4
   } mc_status_e;
 
   typedef struct packed {
@@ -273,10 +273,10 @@ package bic_pkg;
   } mc_rsp_t;
 
   typedef enum logic [2:0] {
-    MIG_KIND_ZFILL   = 3'd0,
-    MIG_KIND_WPROMO  = 3'd1,
-    MIG_KIND_PPROMO  = 3'd2,
-    MIG_KIND_DEMOTE  = 3'd3
+    MIG_KIND_ZFILL  = 3'd0,
+    MIG_KIND_WPROMO = 3'd1,
+    MIG_KIND_PPROMO = 3'd2,
+    MIG_KIND_DEMOTE = 3'd3
   } mig_kind_e;
 
   typedef struct packed {
@@ -329,33 +329,33 @@ package bic_pkg;
   localparam int ERR_SRCS = 6;
 
   // register map, byte offsets
-  localparam logic [APB_ADDR_W-1:0] REG_ID           = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL         = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CMD          = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS       = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_HOST_PAGES   = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_DRAM_PAGES   = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_META_BASE    = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CMD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_HOST_PAGES = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_DRAM_PAGES = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_META_BASE = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_RESERVE = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_LOW_WM = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_FRAME_HIGH_WM = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_EXT_LOW_WM   = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] REG_EPOCH_LEN    = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_THRESH       = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_CAP          = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_EXT_LOW_WM = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_EPOCH_LEN = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_THRESH = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_CAP = 12'h038;
   localparam logic [APB_ADDR_W-1:0] REG_CAP_INTERVAL = 12'h03C;
   // pool p: base at 0x040 + 16p, count at +4, stack base at +8
-  localparam logic [APB_ADDR_W-1:0] REG_POOL0        = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL0 = 12'h040;
   // pool p status: free count at 0x100 + 16p, stack depth +4, bump +8, cached +12
-  localparam logic [APB_ADDR_W-1:0] REG_POOL_STAT0   = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_POOL_STAT0 = 12'h100;
   // statistics counter n: low word at 0x200 + 8n, high 16 bits at +4
-  localparam logic [APB_ADDR_W-1:0] REG_STAT0        = 12'h200;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT    = 12'h300;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_CLEAR    = 12'h304;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_FIRST    = 12'h310;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_LAST     = 12'h320;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS   = 12'h340;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE   = 12'h344;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT0 = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_CLEAR = 12'h304;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_FIRST = 12'h310;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_LAST = 12'h320;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h340;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h344;
 
   localparam logic [31:0] BIC_ID_VALUE = 32'h4249_4301;
 
@@ -401,7 +401,7 @@ package bic_pkg;
   // the low two page bits pick the entry within the line, not the line
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [MEM_ADDR_W-1:0] meta_line_addr(input logic [PTR_W-1:0] meta_base,
-                                                          input logic [PAGE_W-1:0] page);
+                                                           input logic [PAGE_W-1:0] page);
     logic [MEM_LINE_W-1:0] line;
     line = {meta_base, 3'b000} + {{(MEM_LINE_W - PAGE_W + 2) {1'b0}}, page[PAGE_W-1:2]};
     return {line, {LINE_OFS_W{1'b0}}};
@@ -419,6 +419,113 @@ package bic_pkg;
 
   function automatic logic [MEM_ADDR_W-1:0] ptr_addr(input logic [PTR_W-1:0] ptr);
     return {ptr, {UNIT_OFS_W{1'b0}}};
+  endfunction
+
+  // RAM macros of the platform, the one-port kinds first and then the register files, with
+  // placed area including the halo in units of 0.01 um2
+  localparam int RAM_MACRO_MIN_BITS = 4096;
+  localparam int RAM_1P_FIRST = 0;
+  localparam int RAM_1P_KINDS = 15;
+  localparam int RAM_1R1W_FIRST = RAM_1P_FIRST + RAM_1P_KINDS;
+  localparam int RAM_1R1W_KINDS = 3;
+
+  function automatic int ram_macro_width(input int kind);
+    case (kind)
+      0: return 256;
+      1: return 256;
+      2: return 64;
+      3: return 39;
+      4: return 32;
+      5: return 34;
+      6: return 21;
+      7: return 25;
+      8: return 28;
+      9: return 128;
+      10: return 64;
+      11: return 8;
+      12: return 46;
+      13: return 20;
+      14: return 22;
+      15: return 64;
+      16: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic int ram_macro_depth_log2(input int kind);
+    case (kind)
+      0: return 8;
+      1: return 6;
+      2: return 7;
+      3: return 11;
+      4: return 8;
+      5: return 8;
+      6: return 6;
+      7: return 6;
+      8: return 6;
+      9: return 8;
+      10: return 8;
+      11: return 9;
+      12: return 5;
+      13: return 6;
+      14: return 6;
+      15: return 7;
+      16: return 6;
+      default: return 5;
+    endcase
+  endfunction
+
+  function automatic int ram_macro_area(input int kind);
+    case (kind)
+      0: return 327800;
+      1: return 189230;
+      2: return 53043;
+      3: return 415070;
+      4: return 56856;
+      5: return 59478;
+      6: return 14455;
+      7: return 17110;
+      8: return 18630;
+      9: return 182336;
+      10: return 95312;
+      11: return 37628;
+      12: return 15322;
+      13: return 14166;
+      14: return 15033;
+      15: return 46474;
+      16: return 39552;
+      default: return 20966;
+    endcase
+  endfunction
+
+  function automatic int ram_tile_count(input int kind, input int width, input int depth);
+    int columns;
+    int rows;
+    columns = (width + ram_macro_width(kind) - 1) / ram_macro_width(kind);
+    rows = (depth + (1 << ram_macro_depth_log2(kind)) - 1) / (1 << ram_macro_depth_log2(kind));
+    return columns * rows;
+  endfunction
+
+  // least placed area, then fewest macros, as an index from first
+  function automatic int ram_pick_macro(input int first, input int kinds, input int width,
+                                        input int depth);
+    int best;
+    int best_area;
+    int area;
+    best = first;
+    best_area = ram_tile_count(first, width, depth) * ram_macro_area(first);
+    for (int kind = first + 1; kind < first + kinds; kind++) begin
+      area = ram_tile_count(kind, width, depth) * ram_macro_area(kind);
+      if (area < best_area || (area == best_area && ram_tile_count(
+              kind, width, depth
+          ) < ram_tile_count(
+              best, width, depth
+          ))) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return best - first;
   endfunction
 
 endpackage
