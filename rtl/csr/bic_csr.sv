@@ -442,6 +442,8 @@ module bic_csr
     end else if (setup) begin
       prdata_r  <= i_apb_pwrite ? '0 : rdata;
       pslverr_r <= !hit;
+    end else if (access) begin
+      pslverr_r <= 1'b0;
     end
   end
 
@@ -475,7 +477,7 @@ module bic_csr
   assign o_irq         = |(irq_status_r & irq_enable_r);
   assign o_apb_prdata  = prdata_r;
   assign o_apb_pready  = ready_r;
-  assign o_apb_pslverr = access && pslverr_r;
+  assign o_apb_pslverr = pslverr_r;
 
 `ifndef SYNTHESIS
   // APB protocol
