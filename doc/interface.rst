@@ -732,16 +732,26 @@ Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit
      - demotions aborted by a host write, migrations aborted by an error
    * - 14
      - allocation refusals
-   * - 15, 16
-     - bytes into and out of the compressor
-   * - 17, 18
-     - bytes into and out of the decompressor
+   * - 15
+     - 64-byte lines of page data read by the compressor (64 per page)
+   * - 16
+     - 64-byte lines of compressed data read out of the compressor's staging buffer for an
+       extent
+   * - 17
+     - 64-byte beats of compressed data read by the decompressor
+   * - 18
+     - 64-byte lines written out by the decompressor
    * - 19
      - blocks that failed stream validation
    * - 20
      - migration-class memory beats
    * - 21
      - host requests rejected at acceptance
+
+Counters 15 to 18 count 64-byte units, and the byte count is the counter value times 64.
+Counter 16 includes the unused end of the last line of a page, and counter 17 includes the
+bytes of neighbouring blocks in the first and last beat of each block. Lines read for a
+demotion that is later abandoned are counted.
 
 Where requests meet
 -------------------

@@ -174,4 +174,7 @@
 #define BIC_STATS              22u
 #define BIC_STAT_HI_MASK       0x0000FFFFu
 
+/* ENC_IN, ENC_OUT, DEC_IN and DEC_OUT count 64-byte lines, not bytes */
+#define BIC_STAT_UNIT_BYTES    64u
+
 #endif

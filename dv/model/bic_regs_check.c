@@ -135,6 +135,7 @@ int regs_header_value(const char *name) {
       {"STAT_MIG_BEATS", BIC_STAT_MIG_BEATS},
       {"STATS", BIC_STATS},
       {"STAT_HI_MASK", BIC_STAT_HI_MASK},
+      {"STAT_UNIT_BYTES", BIC_STAT_UNIT_BYTES},
   };
   for (unsigned i = 0; i < sizeof(table) / sizeof(table[0]); i++)
     if (!strcmp(table[i].name, name)) return table[i].value;

@@ -1389,7 +1389,8 @@ class bic_test;
                  '{"IRQ_ALLOC_FAIL", 1 << IRQ_ALLOC_FAIL}, '{"IRQ_ERROR", 1 << IRQ_ERROR},
                  '{"IRQ_FATAL", 1 << IRQ_FATAL}, '{"IRQ_CMD_DONE", 1 << IRQ_CMD_DONE},
                  '{"IRQ_DECODE", 1 << IRQ_DECODE}, '{"ERR_ALLOC", CAUSE_ALLOC},
-                 '{"ERR_FATAL_STATE", CAUSE_FATAL_STATE}, '{"STAT_HOST_ERR", STAT_REJECTED}};
+                 '{"ERR_FATAL_STATE", CAUSE_FATAL_STATE}, '{"STAT_HOST_ERR", STAT_REJECTED},
+                 '{"STAT_UNIT_BYTES", 64}};
     foreach (expected[i])
       if (regs_header_value(expected[i].name) != expected[i].value)
         tb_error($sformatf("register header %s is %h, the specification gives %h", expected[i].name,
