@@ -13,7 +13,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model formal formal-sim synth synth-timing pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants coverage model formal formal-sim synth synth-timing pnr clean
 
 all: lint test elab mutants
 
@@ -56,6 +56,16 @@ elab:
 # planted faults of the units listed in dv/mutants/enabled_units.txt
 mutants:
 	bash scripts/mutants.sh run
+
+# line and branch coverage of rtl/ over the top-level test list, in a build of its own
+COV_BUILD := $(abspath $(BUILD))/cov
+COV_JOBS ?= 8
+
+coverage:
+	rm -rf $(COV_BUILD)/dv/logs
+	$(MAKE) -C dv build COVERAGE=1 BUILD_ROOT=$(COV_BUILD)
+	$(MAKE) -C dv -k -j$(COV_JOBS) run-tests COVERAGE=1 BUILD_ROOT=$(COV_BUILD) || true
+	bash scripts/coverage.sh $(COV_BUILD)/dv/logs
 
 # bounded SymbiYosys proofs and the same properties as concurrent assertions in Verilator
 formal:

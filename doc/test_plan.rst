@@ -119,3 +119,66 @@ specification, and each becomes a top-level test when its part is connected.
    * - demotion of every corpus class and back, a write at each demotion phase, eviction
        pressure on pinned entries, the compressed tier full with demotions pending
      - data and ownership checks after FLUSH
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench a second time in ``build/cov`` with
+Verilator line coverage, runs the top-level test list on that build in parallel, merges
+the data files of the tests with ``verilator_coverage`` and prints the line and branch
+coverage of the files under ``rtl/``, per folder and in total. Each figure is marked PASS
+when it reaches 90% and MISS otherwise. A point counts as covered when it was reached
+once. Verilator counts an arm of an ``if`` or ``case`` that holds statements as a line
+point, and an implied ``else`` or one side of a conditional operator as a branch point,
+so every arm of every decision is in one of the two figures. A module that is built with
+several parameter sets is counted once per set.
+
+The target fails when a test fails or writes no data, when a figure cannot be read or has
+no points, and when a figure misses 90% without a ``coverage`` line in
+``dv/tests/known_issues.txt``. The unit testbenches are not counted, and the units that
+are not yet in ``bic_top`` (the LZ4 units and the policy unit) are not measured.
+
+Code between ```ifndef SYNTHESIS`` and its ```endif`` is left out, because it is built
+only for simulation to check the design (79 points). Every other exclusion is a range of
+lines in ``dv/coverage/exclusions.txt`` with its reason beside it. The testbench has no
+cover points yet, so user coverage is not collected.
+
+The figures below were measured with ``make coverage`` over the 54 top-level tests, which
+all passed. The target took 5 min 51 s on the shared eight-core machine, of which the
+build took about 3 min 45 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``rtl/alloc``
+     - 73.6% (81 of 110)
+     - 65.8% (171 of 260)
+   * - ``rtl/common``
+     - 100.0% (64 of 64)
+     - 99.0% (204 of 206)
+   * - ``rtl/csr``
+     - 96.0% (119 of 124)
+     - 91.9% (114 of 124)
+   * - ``rtl/host``
+     - 98.3% (289 of 294)
+     - 95.9% (349 of 364)
+   * - ``rtl/mem``
+     - 97.6% (41 of 42)
+     - 89.2% (107 of 120)
+   * - ``rtl/meta``
+     - 95.5% (107 of 112)
+     - 94.5% (121 of 128)
+   * - ``rtl/migrate``
+     - 87.8% (36 of 41)
+     - 97.1% (68 of 70)
+   * - total
+     - 93.6% (737 of 787)
+     - 89.2% (1,134 of 1,272)
+
+Most of the points missed in ``rtl/alloc`` belong to the five extent pools, which allocate,
+free, spill and refill only once demotion is connected. The misses in ``rtl/mem`` are
+mostly in the split of a burst that crosses 4 KB and in the bandwidth cap, and those in
+``rtl/migrate`` are the promotion and demotion kinds, which are not yet connected.

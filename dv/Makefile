@@ -27,6 +27,13 @@ VFLAGS := --binary --timing --assert -j 4 \
 	-Mdir $(OBJ) -o Vbic_tb_top \
 	--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
+# the coverage build, with one data file per test next to its log
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line
+COVERAGE_ARG = +verilator+coverage+file+$(LOGS)/$*.dat
+endif
+
 # test list lines hold a name and a seed, and each run logs to name.seed.log
 TESTLIST := tests/testlist.txt
 KNOWN := tests/known_issues.txt
@@ -65,7 +72,8 @@ $(LOGS)/%.log: | $(SIM)
 	@mkdir -p $(LOGS)
 	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
 	if [ -x $(SIM) ]; then \
-		timeout $(TEST_TIMEOUT) $(SIM) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $@.tmp 2>&1; \
+		timeout $(TEST_TIMEOUT) $(SIM) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+			$(COVERAGE_ARG) > $@.tmp 2>&1; \
 		echo "exit status $$?" >> $@.tmp; \
 	else echo "simulator was not built" > $@.tmp; fi; \
 	mv $@.tmp $@; \
