@@ -125,28 +125,29 @@ machine. BMC depth counts clock cycles from the first cycle of reset.
      - smtbmc, yices
      - 16 (BMC)
      - pass
-     - 112 s
+     - 64 s
    * - Allocator ownership, cover
      - as above
      - smtbmc, yices
      - 16
      - all 4 reached
-     - 22 s
+     - 16 s
    * - Host port order, proof
      - 2 IDs, 3 reads and 3 writes, 64 tags each way
      - abc bmc3
      - 9 (BMC)
      - pass
-     - 139 s
+     - 192 s
    * - Host port order, cover
      - as above
      - smtbmc, yices
      - 12
      - both reached
-     - 150 s
+     - 180 s
 
 The Verilator runs use seeds 1, 2 and 3, with 20,000 cycles each, and all six pass. The whole
-target takes about eight minutes.
+target, ``make formal`` at the top level, took 9 min 31 s while other builds loaded the
+machine.
 
 The cover points are reached at these cycles: a refused allocation and a reused item at 7, a
 spill at 9, a refill at 15, a read answered after a younger one was served at 7, and the same

@@ -64,14 +64,16 @@ models in `doc/protocol_model.rst` and the proofs in `doc/formal.rst`.
 ## Running
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal
 ```
 
 This is the test command that CI runs, after `.ci/run` has installed the packages it uses.
 `make test` prints every measurement and ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
-Outside CI, `make model` runs the Murphi models with rumur, `make formal` the SymbiYosys
-proofs, `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
+`make coverage` runs the top-level tests again on a coverage build and prints line and
+branch coverage of `rtl/` per folder, and `make formal` runs the SymbiYosys proofs and the
+same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
+`make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
 `make pnr` runs the whole flow.
 
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Icarus Verilog 13 and
@@ -88,10 +90,11 @@ from Debian's `rumur`.
 | dv/tests | test list, known issues, corpus generators |
 | dv/protocol, dv/formal | Murphi models, SymbiYosys proofs |
 | dv/mutants | table of planted faults |
+| dv/coverage | coverage exclusions |
 | doc/ | specification and design notes |
 | syn/ | OpenROAD flow configuration and constraints |
 | sw/ | register header |
-| scripts/ | elaboration, timing and mutant scripts |
+| scripts/ | elaboration, timing, mutant and coverage scripts |
 
 ## Measured results
 
@@ -108,6 +111,9 @@ from Debian's `rumur`.
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
 | cells, flops, area of `bic_top` | reported | 385,383 cells, 56,474 flops, 69,737 um2 | `make synth` |
 | planted faults killed | 30, at most two waived | 25 killed, 2 waived, 3 survive | `make mutants` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 93.6% | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 89.2% | `make coverage` |
+| bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
 The synthesis figures come from `bic_top` as integrated before the last host port changes
 (the first-beat write prefetch and the fatal-state responses) and without the LZ4 and
@@ -154,4 +160,8 @@ bytes per cycle in steady state.
   record of their own.
 - The gate-level check of the synthesized netlist and the layout (`make pnr`) have not
   been run.
-- Line coverage is not collected yet.
+- Branch coverage of `rtl/` is 89.2% against 90%, and `rtl/alloc`, the branches of
+  `rtl/mem` and the lines of `rtl/migrate` miss 90%, mostly in paths that only the cold
+  tier uses. The LZ4 and policy units are not measured until they are in `bic_top`.
+- The testbench has no cover points of the test plan yet, so user coverage is not
+  collected.
