@@ -112,9 +112,10 @@ module bic_mem_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[s] |-> i_req[s].addr[LINE_OFS_W-1:0] == '0)
     else $error("bic_mem_arb: request address not line aligned");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[s] && !o_ready[s] |=> i_valid[s] && $stable(
-        i_req[s]
-    ))
+    // a waiting request may be raised from the migration to the host class
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[s] && !o_ready[s] |=> i_valid[s] &&
+        $stable(i_req[s].addr) && $stable(i_req[s].len) && $stable(i_req[s].ctx) &&
+        (i_req[s].cls == CLS_HOST || $past(i_req[s].cls) == CLS_MIG))
     else $error("bic_mem_arb: request dropped or changed before ready");
   end
 `endif

@@ -72,6 +72,7 @@ module bic_mem_port
   logic                 wr_idle;
   logic [PENDING_W-1:0] mig_pending_r;
   logic [PENDING_W-1:0] mig_pending_nxt;
+  logic                 uncapped;
 
   bic_mem_cap #(
       .TOKEN_W   (TOKEN_W),
@@ -100,7 +101,7 @@ module bic_mem_port
       .o_req_ready  (o_rd_req_ready),
       .i_tokens     (tokens),
       .i_token_turn (rd_turn),
-      .i_unlimited  (i_cfg.cap_unlimited),
+      .i_unlimited  (uncapped),
       .o_take_tokens(rd_take),
       .o_take_len   (rd_take_len),
       .o_mem_arvalid(o_mem_arvalid),
@@ -137,7 +138,7 @@ module bic_mem_port
       .o_wd_ready    (o_wd_ready),
       .i_tokens      (tokens),
       .i_token_turn  (wr_turn),
-      .i_unlimited   (i_cfg.cap_unlimited),
+      .i_unlimited   (uncapped),
       .o_take_tokens (wr_take),
       .o_take_len    (wr_take_len),
       .o_mem_awvalid (o_mem_awvalid),
@@ -189,6 +190,10 @@ module bic_mem_port
   end
 
   assign o_idle = rd_idle && wr_idle;
+
+  // No policy migration is admitted while the cap is zero, so the migration traffic still in
+  // flight is let through without tokens and its slots and pins are released.
+  assign uncapped = i_cfg.cap_unlimited || (i_cfg.cap_beats == '0);
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_take && wr_take))

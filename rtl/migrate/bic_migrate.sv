@@ -213,7 +213,6 @@ module bic_migrate
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_fatal           (fatal),
-        .i_cap_zero        (cap_zero_r),
         .i_retry_tick      (retry_tick),
         .i_claim_valid     (claim_here[s]),
         .i_claim_kind      (i_claim_kind),
@@ -345,7 +344,7 @@ module bic_migrate
     if (!i_rst_n) begin
       dec_urgent_r <= 1'b0;
     end else begin
-      dec_urgent_r <= (|promo_copy) || cap_zero_r;
+      dec_urgent_r <= |promo_copy;
     end
   end
 

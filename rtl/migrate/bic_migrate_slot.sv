@@ -8,7 +8,6 @@ module bic_migrate_slot
     input logic i_clk,
     input logic i_rst_n,
     input logic i_fatal,
-    input logic i_cap_zero,
     input logic i_retry_tick,
 
     // start by a host claim or a policy admission
@@ -493,7 +492,7 @@ module bic_migrate_slot
     end
   end
 
-  assign o_host_cls = i_cap_zero || host_kind(info_r.kind) || flag_r.waited;
+  assign o_host_cls = host_kind(info_r.kind) || flag_r.waited;
 
   assign o_promo.frame  = info_r.frame;
   assign o_promo.extent = info_r.extent;
