@@ -217,3 +217,39 @@ Second review
        into the next cycle, and the budget counts the input beats.
      - decompressor unit: the 113-sequence block decodes at 14 bytes per cycle; not yet at
        the top level
+
+Ports and structure
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - ``o_host_arready`` was decoded from the AR payload through the burst check and the
+       read buffer allocator, and every READY was gated with ``i_rst_n``, so inputs
+       reached outputs in the same cycle and the port could not be timed with the
+       specified input and output delays.
+     - timing
+     - AR READY is a register with a held request behind it, and reset reaches the
+       outputs only through registers. A held read keeps its place in acceptance order.
+     - ``make elab`` (input to output check on the elaborated block), ``make synth``
+       (the same check in OpenSTA); top: ``full_tags``, ``rw_collide``, ``perf_latency``
+   * - P2
+     - ``o_mem_wlast`` came from W payload registers without reset and was unknown after
+       reset while WVALID was low.
+     - unknown output
+     - LAST is masked with WVALID.
+     - gate-level check from X, not yet run
+   * - P3
+     - Hot writes a few cycles apart lost the first-beat prefetch for every write after
+       the first, because the prefetch hint left its queue a cycle after the grant, and
+       took 7 cycles over the DRAM latency.
+     - target missed
+     - The hint leaves its queue in the cycle of its grant.
+     - top: ``perf_write_queue``

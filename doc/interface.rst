@@ -178,6 +178,12 @@ more requests of each direction can be accepted than the tags alone would allow.
 burst longer than the free write buffer space waits with WREADY low until space is
 released. Rejected requests use a tag but no buffer space.
 
+``o_host_arready`` does not depend on the request presented with it, so one read can be
+accepted on AR while the read buffer has no room for it. That read waits inside the
+block, AR stays low until it has its buffer space, and it keeps its place in acceptance
+order. While it waits, the last W beat of a write to the same page is taken but that
+write is placed after the read, and AR stays low until the write is placed as well.
+
 The low six bits of AxADDR are ignored, so the first beat of a burst covers its whole
 64-byte line, and a write changes exactly the bytes whose strobe is set. A write whose
 strobes are all clear is still a write: on a zero page it gives the page a frame.
@@ -412,10 +418,12 @@ Reset
 The block has one clock and one reset. Reset returns all on-chip state to idle, clears
 every register to its reset value and loses dirty metadata and cached free pointers.
 Software must run INIT after every reset. INIT also clears host-visible memory to zeros.
-The host and memory interconnect are reset together with the block, as AXI requires. While
-``i_rst_n`` is low every READY and VALID output is low and ``o_irq`` is low. A transfer is
-accepted at the earliest in the first cycle after ``i_rst_n`` is sampled high, on every
-port, including the register port.
+The host and memory interconnect are reset together with the block, as AXI requires. Every
+output comes from a register or from logic on registers, and no input reaches an output in
+the same cycle. From the first clock edge at which ``i_rst_n`` is sampled low until it is
+released, every READY and VALID output is low and ``o_irq`` is low. A transfer is accepted
+at the earliest in the first cycle after ``i_rst_n`` is sampled high, on every port,
+including the register port.
 
 Registers
 ---------

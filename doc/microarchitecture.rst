@@ -106,6 +106,21 @@ hot read beat that arrives for the tag at the head of R goes straight from the m
 port's broadcast register to the R output register. Rejected requests take a tag for
 ordering but no buffer space, and their beats are generated or discarded on the fly.
 
+AR READY is a register. A request taken on AR goes straight into the read half in the same
+cycle when the read half can take it, so the hot-hit latency is unchanged. Otherwise it is
+kept in a held register with the value of ``CTRL.ENABLE`` at its handshake, and AR READY
+stays low until the read half has taken it. The register is loaded only when a read tag
+is certain to be free, because AR READY also counts the reads that are open at the port
+against the 64 tags and the four reads released early. The held read may be waiting for
+read buffer space, which only R progress frees, so it does not stop W. A write to another
+page is accepted as usual. The last beat of a write to the same page is taken and the
+write is deferred until the read has gone in, and AR stays low while a write is deferred,
+so acceptance order is the order of the handshakes. WREADY and AWREADY are decoded from
+registered state only. The write data path toward the memory port (grant queue, first-beat
+prefetch and output queue) is in ``bic_host_axi_stream``. The head of the prefetch queue
+leaves in the cycle of its own grant, so the first beat of the next write is fetched in
+the following cycle.
+
 Metadata cache
 --------------
 
@@ -126,8 +141,12 @@ entry: arbitration feeds a skid buffer whose output register drives the channel.
 class always goes first, and round robin applies within a class. The migration class is
 limited by a token bucket of 128 tokens. Each direction has 64 IDs with registered lowest
 and highest free IDs. A request that crosses a 4 KB DRAM boundary takes two IDs and goes
-out as two bursts, and its sources see one request. W beats follow AW order through a
-queue of granted sources.
+out as two bursts, and its sources see one request. The arbiter, the ID pool, the second
+part of a split request and the per-ID table are in ``bic_mem_split``, which both
+directions use. W beats follow AW order through a queue of granted sources. The R and B
+inputs only address the ID table and load the broadcast registers, so no memory input
+reaches an output in the same cycle. ``o_mem_wlast`` is masked with ``o_mem_wvalid``
+because the W payload registers have no reset.
 
 .. list-table::
    :header-rows: 1

@@ -272,6 +272,7 @@ class bic_test;
       "epoch_stamp": epoch_stamp();
       "fill_burst": fill_burst();
       "perf_latency": perf_latency();
+      "perf_write_queue": perf_write_queue();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
       default: tb_error($sformatf("unknown test %s", name));
@@ -1614,6 +1615,33 @@ class bic_test;
       print_figure("hot write hit added latency, worst", real'(host.write_latency_max), 6.0, 1, "cycles");
       print_figure("hot write hit added latency, mean", real'(host.write_latency_sum) / host.write_latency_count, 6.0,
                    1, "cycles");
+    end
+    env.flush_and_check();
+  endtask
+
+  // Hot writes to distinct lines a few cycles apart, so that several are accepted before the
+  // first one is granted. Each still finds the W channel idle at its grant, so each must meet
+  // the hot-hit target on its own.
+  task automatic perf_write_queue();
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    materialize(1, 4);
+    for (int i = 0; i < 16; i++) read_now(line_addr(1 + i % 4, i));
+    host.measure_latency = 1;
+    for (int round = 0; round < 32; round++) begin
+      for (int i = 0; i < 4; i++) begin
+        host.submit(make_write(line_addr(1 + i, (8 * round + i) % 64)));
+        env.wait_cycles(2 + round % 3);
+      end
+      env.wait_host_idle();
+    end
+    host.measure_latency = 0;
+    if (host.write_latency_count == 0) tb_error("no latency samples");
+    else begin
+      print_figure("queued hot write added latency, worst", real'(host.write_latency_max), 6.0, 1, "cycles");
+      print_figure("queued hot write added latency, mean",
+                   real'(host.write_latency_sum) / host.write_latency_count, 6.0, 1, "cycles");
     end
     env.flush_and_check();
   endtask

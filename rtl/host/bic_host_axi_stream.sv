@@ -80,6 +80,7 @@ module bic_host_axi_stream
   logic                       order_valid;
   logic   [       WTAG_W-1:0] order_tag;
   logic                       order_pop;
+  logic                       grant_head;
   logic                       cand_valid;
   logic   [       WTAG_W-1:0] idle_tag;
   logic                       hold_valid_r;
@@ -126,8 +127,10 @@ module bic_host_axi_stream
   assign out_credit  = (32'(out_count) + 32'(land_r)) < OUT_DEPTH;
 
   // oldest accepted write still holding unstreamed data, the likely next grant
-  // the queue only gives hints, so a push into a full queue is dropped
-  assign order_pop   = order_valid && (i_granted[order_tag] || !i_owns[order_tag]);
+  // the queue only gives hints, so a push into a full queue is dropped; the head leaves in the
+  // cycle of its own grant, so the next write's first beat can be fetched in the cycle after
+  assign grant_head  = i_wgrant_valid && (i_wgrant_tag == order_tag);
+  assign order_pop   = order_valid && (i_granted[order_tag] || !i_owns[order_tag] || grant_head);
   assign cand_valid  = order_valid && i_owns[order_tag] && !i_granted[order_tag];
 
   bic_fifo #(
