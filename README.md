@@ -70,6 +70,8 @@ make lint test elab mutants
 This is the test command that CI runs, after `.ci/run` has installed the packages it uses.
 `make test` prints every measurement and ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
+`make elab` also fails when any input of `bic_top` reaches an output combinationally, and
+`make synth` repeats that check on the synthesized netlist in OpenSTA.
 Outside CI, `make model` runs the Murphi models with rumur, `make formal` the SymbiYosys
 proofs, `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
 `make pnr` runs the whole flow.
@@ -99,6 +101,7 @@ from Debian's `rumur`.
 |---|---|---|---|
 | hot read hit, added latency over the DRAM model's 26 cycles | at most 6 | 6 | `make test` (perf_latency) |
 | hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
+| hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
 | compressor input rate over back-to-back pages | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
@@ -107,7 +110,7 @@ from Debian's `rumur`.
 | cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
 | cells, flops, area of `bic_top` | reported | 385,383 cells, 56,474 flops, 69,737 um2 | `make synth` |
-| planted faults killed | 30, at most two waived | 25 killed, 2 waived, 3 survive | `make mutants` |
+| planted faults killed | 30, at most two waived | 26 killed, 2 waived, 2 survive | `make mutants` |
 
 The synthesis figures come from `bic_top` as integrated before the last host port changes
 (the first-beat write prefetch and the fatal-state responses) and without the LZ4 and
@@ -132,15 +135,18 @@ bytes per cycle in steady state.
   one sequence per 8 input bytes, because its output stage takes one sequence per cycle.
   The corpora run at 8.0.
 - Timing has been checked only before placement, on a tree older than the last host port
-  changes, and without the LZ4 and policy units. The narrowest margins are the
-  combinational path from the AR inputs to `o_host_arready` and into the hazard table, and
-  the tag compare and victim choice in stage 2 of the metadata cache.
+  changes, and without the LZ4 and policy units. The narrowest margins were the
+  combinational path from the AR inputs to `o_host_arready` (now registered) and the tag
+  compare and victim choice in stage 2 of the metadata cache.
+- `o_apb_pslverr` is gated with PSEL and PENABLE in the register block, so the input to
+  output check of `make elab` fails on that path.
 - After reset from unknown state, the synthesized netlist drives every VALID, READY and
-  `o_irq` known, but `o_host_rlast` and `o_mem_wlast` stay unknown while their VALID is low,
-  because they come from payload flops without reset.
-- Three planted faults survive their tests (M08 in the allocator's refill selection, M12 in
-  the migration engine's operation arbitration, M23 in the write prefetch hint), each
-  listed with its reason in `dv/mutants/survivors.txt`. M27 and M28 act only on the
+  `o_irq` known, but `o_host_rlast` stays unknown while RVALID is low, because it comes
+  from payload flops without reset. `o_mem_wlast` is now masked with WVALID, which has
+  not been checked at gate level.
+- Two planted faults survive their tests (M08 in the allocator's refill selection, M12 in
+  the migration engine's operation arbitration), each listed with its reason in
+  `dv/mutants/survivors.txt`. M27 and M28 act only on the
   migration traffic class, which has no source in this build, and are waived.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
