@@ -104,6 +104,7 @@ struct Job {
   uint32_t lines = 0;
   bool done = false;
   bool failed = false;
+  bool dropped = false;
 };
 
 struct Part {
@@ -230,6 +231,33 @@ class Bench {
     top_->i_rst_n = 1;
   }
 
+  // reset in mid-traffic, which also resets the memory and the destination of the lines
+  void reset_in_traffic(int length) {
+    for (int cls = 0; cls < 2; cls++) {
+      for (Job *job : pending_[cls]) job->dropped = true;
+      for (auto &entry : active_[cls]) entry.second->dropped = true;
+      pending_[cls].clear();
+      active_[cls].clear();
+      credit_due_[cls].clear();
+    }
+    parts_.clear();
+    outstanding_ = 0;
+    top_->i_rst_n = 0;
+    for (int i = 0; i < length; i++) tick();
+    top_->i_rst_n = 1;
+  }
+
+  void run_for(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && outstanding_ > 0; i++) tick();
+  }
+
+  int outstanding() const { return outstanding_; }
+
+  void fail_group(int group, const char *what) {
+    std::printf("FAIL %s: %s\n", groups_[group].name.c_str(), what);
+    groups_[group].failures++;
+  }
+
   // run until every submitted job has completed
   bool run_until_idle(uint64_t limit) {
     uint64_t start = cycle_;
@@ -345,7 +373,7 @@ class Bench {
       Job *job = nullptr;
       auto found = lines_by_addr_.find(addr);
       if (found != lines_by_addr_.end()) job = found->second;
-      if (job == nullptr || job->cls != cls) {
+      if (job == nullptr || job->cls != cls || job->dropped) {
         std::printf("memory: request at 0x%llx matches no job\n", static_cast<unsigned long long>(addr));
         fatal_ = true;
         continue;
@@ -466,6 +494,13 @@ class Bench {
       top_->i_promo_urgent = 0;
     }
     top_->eval();
+    reset_cycles_ = top_->i_rst_n ? 0 : reset_cycles_ + 1;
+    if (reset_cycles_ > 1 && (top_->o_host_job_ready || top_->o_promo_job_ready || top_->o_rd_req_valid ||
+                              top_->o_line_valid || top_->o_done_valid || top_->o_err_valid)) {
+      std::printf("reset: a ready or valid output is asserted in reset (cycle %llu)\n",
+                  static_cast<unsigned long long>(cycle_));
+      fatal_ = true;
+    }
     if (top_->i_rst_n) {
       sample_jobs();
       sample_memory();
@@ -497,6 +532,7 @@ class Bench {
   int next_tag_[2] = {0, 0};
   int outstanding_ = 0;
   int stall_percent_ = 10;
+  int reset_cycles_ = 0;
   bool fatal_ = false;
 };
 
@@ -810,6 +846,28 @@ int main(int argc, char **argv) {
     }
     bench.run_until_idle(100000);
   }
+
+  // reset at random cycles with jobs, fetches and lines in flight, then a job in the first cycle after it
+  int reset_group = bench.add_group("reset in traffic");
+  int busy_resets = 0;
+  for (int round = 0; round < 12; round++) {
+    base = bench.cycle();
+    for (int i = 0; i < 10; i++) {
+      random_block(block);
+      bench.submit(bench.make_job(reset_group, rnd() % 2 == 0 ? PROMO : HOST, block, 1), base + rnd_range(0, 300));
+    }
+    bench.run_for(static_cast<uint64_t>(rnd_range(20, 600)));
+    if (bench.outstanding() > 0) busy_resets++;
+    bench.reset_in_traffic(rnd_range(1, 6));
+  }
+  std::printf("reset in traffic: %d of 12 resets with jobs open\n", busy_resets);
+  if (busy_resets < 10) bench.fail_group(reset_group, "too few resets with jobs open");
+  base = bench.cycle();
+  for (int i = 0; i < 8; i++) {
+    random_block(block);
+    bench.submit(bench.make_job(reset_group, i % 2 == 0 ? HOST : PROMO, block, 1), i < 2 ? base : base + i * 20);
+  }
+  bench.run_until_idle(50000);
 
   // result per group
   int passed = 0;
