@@ -35,7 +35,8 @@ module bic_lz4_dec_exec
   logic [WIN_BYTES-1:0] port_nxt;
   logic [WIN_BYTES-1:0][OWNER_W-1:0] owner_nxt;
   logic [PORTS-1:0] port_used;
-  logic [PORTS-1:0][OUT_POS_W-1:0] port_base;
+  logic [RUNS-1:0][OUT_POS_W-1:0] run_base;
+  logic [RUNS-1:0] run_port;
   logic [PORTS-1:0][BANKS-1:0][HIST_ADDR_W-1:0] read_addr;
 
   // stage 3 registers
@@ -106,24 +107,27 @@ module bic_lz4_dec_exec
     end
   end
 
-  // history read ports, sixteen bytes from the first source byte of a match
+  // history read ports, each bank addressed by the match that owns it on that port
   always_comb begin
+    logic [HIST_ROW_W-1:0] row;
     port_used = '0;
-    port_base = '0;
+    read_addr = '0;
     for (int k = 0; k < RUNS; k++) begin
-      if (i_plan.runs[k].valid && i_plan.runs[k].kind == RUN_MATCH && i_plan.runs[k].hist) begin
+      run_base[k] = i_plan.pos + OUT_POS_W'(i_plan.runs[k].start) - OUT_POS_W'(i_plan.runs[k].offset);
+      run_port[k] = i_plan.runs[k].valid && i_plan.runs[k].kind == RUN_MATCH && i_plan.runs[k].hist;
+      if (run_port[k]) begin
         port_used[i_plan.runs[k].port] = 1'b1;
-        port_base[i_plan.runs[k].port] = i_plan.pos + OUT_POS_W'(i_plan.runs[k].start) -
-            OUT_POS_W'(i_plan.runs[k].offset);
       end
     end
     for (int m = 0; m < PORTS; m++) begin
       for (int b = 0; b < BANKS; b++) begin
-        read_addr[m][b] = {
-          i_plan.ctx,
-          HIST_ROW_W'(port_base[m][OUT_POS_W-1:LANE_W] +
-                      ((LANE_W'(b) < port_base[m][LANE_W-1:0]) ? 7'd1 : 7'd0))
-        };
+        for (int k = 0; k < RUNS; k++) begin
+          row = HIST_ROW_W'(run_base[k][OUT_POS_W-1:LANE_W] +
+                            ((LANE_W'(b) < run_base[k][LANE_W-1:0]) ? 7'd1 : 7'd0));
+          if (run_port[k] && i_plan.runs[k].port == 1'(m) && i_plan.runs[k].banks[b]) begin
+            read_addr[m][b] = read_addr[m][b] | {i_plan.ctx, row};
+          end
+        end
       end
     end
   end

@@ -134,6 +134,20 @@ module bic_lz4_dec_parse
   logic last_b;
   logic full_b;
 
+  // sequences C and D, taken only as bare matches behind a bare match B
+  logic [5:0] start_c;
+  logic [3:0] nib_c;
+  logic [OUT_POS_W-1:0] out_c;
+  logic [15:0] offset_c;
+  dec_code_e code_c;
+  logic full_c;
+  logic [5:0] start_d;
+  logic [3:0] nib_d;
+  logic [OUT_POS_W-1:0] out_d;
+  logic [15:0] offset_d;
+  dec_code_e code_d;
+  logic full_d;
+
   // first chunk of a long literal run
   logic [4:0] first_chunk;
   logic [WIN_BYTES-1:0][7:0] first_data;
@@ -141,9 +155,9 @@ module bic_lz4_dec_parse
 
   // copy and match states
   logic [4:0] chunk;
-  logic [15:0] offset_c;
-  dec_code_e code_c;
-  logic match_c;
+  logic [15:0] offset_copy;
+  dec_code_e code_copy;
+  logic match_copy;
   logic [15:0] offset_m;
   ext_t match_ext_m;
   logic [OUT_POS_W-1:0] match_len_m;
@@ -199,9 +213,26 @@ module bic_lz4_dec_parse
     end
   end
 
+  // sequences C and D
+  assign start_c = start_b + 6'd3;
+  assign nib_c = view[start_c][3:0];
+  assign out_c = out_b + OUT_POS_W'(nib_b) + OUT_POS_W'(4);
+  assign offset_c = {view[start_c+6'd2], view[start_c+6'd1]};
+  assign code_c = match_check(out_c, offset_c, OUT_POS_W'(nib_c) + OUT_POS_W'(4));
+  assign full_c = full_b && (lit_b == '0) && (view[start_c][7:4] == '0) && (nib_c != 4'hF) &&
+      (remain_b >= IN_POS_W'(6)) && (code_c == DEC_OK);
+
+  assign start_d = start_b + 6'd6;
+  assign nib_d = view[start_d][3:0];
+  assign out_d = out_c + OUT_POS_W'(nib_c) + OUT_POS_W'(4);
+  assign offset_d = {view[start_d+6'd2], view[start_d+6'd1]};
+  assign code_d = match_check(out_d, offset_d, OUT_POS_W'(nib_d) + OUT_POS_W'(4));
+  assign full_d = full_c && (lit_a == '0) && (view[start_d][7:4] == '0) && (nib_d != 4'hF) &&
+      (remain_b >= IN_POS_W'(9)) && (code_d == DEC_OK);
+
   // long literal run, the first chunk goes out with the token
   assign first_chunk = (lit_len_a >= OUT_POS_W'(WIN_BYTES)) ? 5'd16 : lit_len_a[4:0];
-  assign first_end   = lit_hdr_a + IN_POS_W'(first_chunk);
+  assign first_end = lit_hdr_a + IN_POS_W'(first_chunk);
 
   always_comb begin
     for (int i = 0; i < WIN_BYTES; i++) begin
@@ -211,12 +242,12 @@ module bic_lz4_dec_parse
 
   // copy and match states
   assign chunk = (lit_rem_r >= OUT_POS_W'(WIN_BYTES)) ? 5'd16 : lit_rem_r[4:0];
-  assign offset_c = {view[6'(chunk)+6'd1], view[6'(chunk)]};
-  assign code_c = match_check(
-      out_r + OUT_POS_W'(chunk), offset_c, OUT_POS_W'(nibble_r) + OUT_POS_W'(4)
+  assign offset_copy = {view[6'(chunk)+6'd1], view[6'(chunk)]};
+  assign code_copy = match_check(
+      out_r + OUT_POS_W'(chunk), offset_copy, OUT_POS_W'(nibble_r) + OUT_POS_W'(4)
   );
-  assign match_c = (nibble_r != 4'hF) && (remain >= IN_POS_W'(chunk) + IN_POS_W'(2)) &&
-      (code_c == DEC_OK);
+  assign match_copy = (nibble_r != 4'hF) && (remain >= IN_POS_W'(chunk) + IN_POS_W'(2)) &&
+      (code_copy == DEC_OK);
   assign offset_m = {view[1], view[0]};
   assign match_ext_m = ext_decode(view[2], view[3], view[4], view[5]);
   assign match_len_m = (nibble_r == 4'hF) ? OUT_POS_W'(match_ext_m.value) + OUT_POS_W'(19) :
@@ -381,6 +412,18 @@ module bic_lz4_dec_parse
                 push = push + 1'b1;
                 pos_nxt = pos_r + IN_POS_W'(start_b) + IN_POS_W'(lit_b) + IN_POS_W'(3);
                 out_nxt = out_b + OUT_POS_W'(lit_b) + OUT_POS_W'(nib_b) + OUT_POS_W'(4);
+                if (full_c) begin
+                  runs[push] = match_run(OUT_POS_W'(nib_c) + OUT_POS_W'(4), OFFSET_W'(offset_c));
+                  push = push + 1'b1;
+                  pos_nxt = pos_r + IN_POS_W'(start_d);
+                  out_nxt = out_d;
+                end
+                if (full_d) begin
+                  runs[push] = match_run(OUT_POS_W'(nib_d) + OUT_POS_W'(4), OFFSET_W'(offset_d));
+                  push = push + 1'b1;
+                  pos_nxt = pos_r + IN_POS_W'(start_d) + IN_POS_W'(3);
+                  out_nxt = out_d + OUT_POS_W'(nib_d) + OUT_POS_W'(4);
+                end
               end
             end
           end
@@ -397,9 +440,9 @@ module bic_lz4_dec_parse
               runs[1] = end_run((out_nxt == BLOCK_END) ? DEC_OK : DEC_SHORT);
               push = PUSH_W'(2);
               done = 1'b1;
-            end else if (match_c) begin
+            end else if (match_copy) begin
               // offset right after the literals, taken in the same cycle
-              runs[1] = match_run(OUT_POS_W'(nibble_r) + OUT_POS_W'(4), OFFSET_W'(offset_c));
+              runs[1] = match_run(OUT_POS_W'(nibble_r) + OUT_POS_W'(4), OFFSET_W'(offset_copy));
               push = PUSH_W'(2);
               pos_nxt = pos_r + IN_POS_W'(chunk) + IN_POS_W'(2);
               out_nxt = out_r + OUT_POS_W'(chunk) + OUT_POS_W'(nibble_r) + OUT_POS_W'(4);

@@ -93,6 +93,7 @@ package bic_lz4_dec_pkg;
     logic [OFFSET_W-1:0]       offset;
     logic                      hist;
     logic                      port;
+    logic [WIN_BYTES-1:0]      banks;
     logic [WIN_BYTES-1:0][7:0] data;
   } plan_run_t;
 

@@ -36,11 +36,25 @@ module bic_lz4_dec_plan
   logic [OUT_POS_W-1:0] used_nxt;
   logic [LANE_W:0] fill;
   logic stop;
-  logic [1:0] ports;
+  logic [PORTS-1:0][WIN_BYTES-1:0] port_banks;
+  logic [WIN_BYTES-1:0] banks;
+  logic [LANE_W-1:0] first_bank;
+  logic [PORTS-1:0] port_free;
   logic [OUT_POS_W-1:0] avail;
   logic [LANE_W:0] room;
   logic [LANE_W:0] take;
   logic need_port;
+
+  function automatic logic [WIN_BYTES-1:0] bank_span(input logic [LANE_W-1:0] first,
+                                                     input logic [LANE_W:0] length);
+    logic [WIN_BYTES-1:0] span;
+    logic [LANE_W-1:0] distance;
+    for (int b = 0; b < WIN_BYTES; b++) begin
+      distance = LANE_W'(b) - first;
+      span[b]  = (LANE_W + 1)'(distance) < length;
+    end
+    return span;
+  endfunction
 
   // context choice: host first, an urgent promotion when its job is older
   assign ready[DEC_HOST] = (i_count[DEC_HOST] != '0);
@@ -60,7 +74,10 @@ module bic_lz4_dec_plan
     used_nxt = used_r[ctx];
     fill = '0;
     stop = 1'b0;
-    ports = '0;
+    port_banks = '0;
+    banks = '0;
+    first_bank = '0;
+    port_free = '0;
     avail = '0;
     room = '0;
     take = '0;
@@ -76,25 +93,34 @@ module bic_lz4_dec_plan
       end else begin
         for (int k = 0; k < RUNS; k++) begin
           avail = heads[k].len - ((k == 0) ? used_r[ctx] : '0);
+          room = FULL - fill;
+          take = (avail < OUT_POS_W'(room)) ? (LANE_W + 1)'(avail) : room;
           need_port = (heads[k].kind == RUN_MATCH) &&
               ({1'b0, heads[k].offset} > (OFFSET_W + 1)'(fill) + (OFFSET_W + 1)'(WIN_BYTES));
+
+          // history banks of the source bytes, a port serves every run whose banks it has free
+          first_bank = pos_r[ctx][LANE_W-1:0] + fill[LANE_W-1:0] - heads[k].offset[LANE_W-1:0];
+          banks = bank_span(first_bank, take);
+          for (int m = 0; m < PORTS; m++) begin
+            port_free[m] = (port_banks[m] & banks) == '0;
+          end
+
           if (stop || k >= 32'(count) || heads[k].kind == RUN_END || fill == FULL ||
-              (need_port && ports == 2'(PORTS))) begin
+              (need_port && port_free == '0)) begin
             stop = 1'b1;
           end else begin
-            room = FULL - fill;
-            take = (avail < OUT_POS_W'(room)) ? (LANE_W + 1)'(avail) : room;
-            plan_nxt.runs[k].valid = 1'b1;
-            plan_nxt.runs[k].kind = heads[k].kind;
-            plan_nxt.runs[k].start = fill;
-            plan_nxt.runs[k].count = take;
-            plan_nxt.runs[k].skip = (k == 0) ? used_r[ctx][LANE_W-1:0] : '0;
+            plan_nxt.runs[k].valid  = 1'b1;
+            plan_nxt.runs[k].kind   = heads[k].kind;
+            plan_nxt.runs[k].start  = fill;
+            plan_nxt.runs[k].count  = take;
+            plan_nxt.runs[k].skip   = (k == 0) ? used_r[ctx][LANE_W-1:0] : '0;
             plan_nxt.runs[k].offset = heads[k].offset;
-            plan_nxt.runs[k].hist = need_port;
-            plan_nxt.runs[k].port = ports[0];
-            plan_nxt.runs[k].data = heads[k].data;
+            plan_nxt.runs[k].hist   = need_port;
+            plan_nxt.runs[k].port   = !port_free[0];
+            plan_nxt.runs[k].banks  = banks;
+            plan_nxt.runs[k].data   = heads[k].data;
             if (need_port) begin
-              ports = ports + 1'b1;
+              port_banks[!port_free[0]] = port_banks[!port_free[0]] | banks;
             end
             fill = fill + take;
             if (OUT_POS_W'(take) == avail) begin
