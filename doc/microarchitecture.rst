@@ -295,11 +295,17 @@ jobs, so a promotion never holds a host slot), its own parser and run queue, and
 1 KB history context. A job fetches its stored bytes with one memory request of up to 17
 beats from the line that holds its first byte, and starts only when its whole input is
 buffered and its class holds 16 line credits. The parser decodes up to two sequences per
-cycle and checks every validation rule. A failed check travels behind the data as an end
-of job entry, so a job completes only after its whole block has been validated. One
-shared executor fills a 16-byte output window per cycle across run boundaries, carrying
-the rest of a run into the next cycle. Offsets below 16 repeat their pattern inside the
-window, and a later match may copy bytes that an earlier match wrote in the same window.
+cycle, and up to four when the second, third and fourth are bare matches (no literals and
+no length-extension bytes), so a cycle never pushes more than four runs. It checks every
+validation rule. A failed check travels behind the data as an end of job entry, so a job
+completes only after its whole block has been validated. One shared executor fills a
+16-byte output window per cycle with up to four runs, carrying the rest of a run into the
+next cycle. Offsets below 16 repeat their pattern inside the window, and a later match may
+copy bytes that an earlier match wrote in the same window. A match whose source lies more
+than 16 bytes back reads the history through one of two read ports. A port addresses its
+sixteen byte banks one by one, so it serves every match of the window whose source bytes
+fall in banks it has not yet given to another match. The window ends before the first
+match that finds no port with its banks free.
 The host context goes first unless an urgent promotion is older, so a host job preempts a
 promotion at any cycle and the promotion resumes with its state intact. Output lines carry
 their class, destination tag and line index.
@@ -320,6 +326,64 @@ their class, destination tag and line index.
      - one 64-byte line per cycle at most, no ready
    * - ``o_done_valid``, ``o_done``
      - one per job after its last line, with ok or an error code
+
+The unit testbench measures the decode rate one job at a time without memory stalls. The
+rate is 1,024 bytes over the cycles from the last input beat to the last line, which
+include about 8 cycles of pipeline start-up per block, so a block decoded at a full window
+every cycle shows 14.2 bytes per cycle. The last column counts from job submission and
+includes the fetch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Blocks
+     - Stored bytes
+     - Cycles to last line
+     - Bytes per cycle
+     - Cycles from submission
+   * - zero corpus
+     - 14.0
+     - 72.0
+     - 14.22
+     - 104.5
+   * - sparse corpus
+     - 80.9
+     - 72.0
+     - 14.22
+     - 107.7
+   * - text corpus
+     - 623.4
+     - 76.1
+     - 13.45
+     - 119.8
+   * - pointer corpus
+     - 661.3
+     - 73.8
+     - 13.88
+     - 119.0
+   * - float corpus
+     - 1,024.0
+     - 72.0
+     - 14.22
+     - 121.5
+   * - random corpus
+     - 1,024.0
+     - 72.0
+     - 14.22
+     - 121.2
+   * - 113 sequences of 4 literals and a 5-byte match
+     - 799.0
+     - 73.0
+     - 14.03
+     - 117.8
+   * - 250 bare 4-byte matches with offsets of 32 or more
+     - 775.0
+     - 82.8
+     - 12.37
+     - 131.0
+
+The bare 4-byte matches fall short of a full window because two matches of one window
+often need the same bank of both ports.
 
 LZ4 compressor
 ~~~~~~~~~~~~~~

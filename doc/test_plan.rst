@@ -74,8 +74,8 @@ Unit tests
        traffic with monitors of the conflict and quiet rules, reset
    * - LZ4 decompressor
      - liblz4 streams from every corpus, offsets 1 to 15, longest runs, raw blocks at every
-       alignment, preemption, urgent promotions, corrupt streams and memory errors, decode
-       rate per corpus
+       alignment, preemption, urgent promotions, corrupt streams and memory errors, reset
+       in traffic and a job in the first cycle after reset, decode rate per corpus
    * - LZ4 compressor
      - every block decoded by liblz4, raw fallback, all-zero and over-3 KB pages, end of
        block rules, bank conflicts, reset, input rate per corpus and on a sequence every 5

@@ -103,7 +103,8 @@ from Debian's `rumur`.
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
-| decompressor output rate, corpus blocks | 16 B per cycle | 12.2 to 14.2 | `make test` (unit lz4_dec) |
+| decompressor output rate, corpus blocks | 16 B per cycle | 13.4 to 14.2 | `make test` (unit lz4_dec) |
+| decompressor output rate, 250 bare 4-byte matches | 16 B per cycle | 12.4 | `make test` (unit lz4_dec) |
 | cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
 | cells, flops, area of `bic_top` | reported | 385,383 cells, 56,474 flops, 69,737 um2 | `make synth` |
@@ -125,9 +126,9 @@ bytes per cycle in steady state.
   demotion and policy migrations are not connected, and an access to a cold page is
   answered with SLVERR (cause `META`). The cold-read latency target is therefore not
   measured.
-- A block made only of 4-byte matches decodes at 7.6 bytes per cycle, 179.5 cycles from
-  job submission to the last line in the unit testbench (the architecture expected about
-  170 and named this case a known limit).
+- A block made only of 4-byte matches decodes at 12.4 bytes per cycle, 131.0 cycles from
+  job submission to the last line in the unit testbench, because two of its matches often
+  need the same history bank on both read ports.
 - Timing has been checked only before placement, on a tree older than the last host port
   changes, and without the LZ4 and policy units. The narrowest margins are the
   combinational path from the AR inputs to `o_host_arready` and into the hazard table, and
