@@ -134,15 +134,17 @@ module bic_lz4_dec_parse
   logic last_b;
   logic full_b;
 
-  // sequences C and D, taken only as bare matches behind a bare match B
+  // sequences C and D, bare matches behind a bare match B
   logic [5:0] start_c;
   logic [3:0] nib_c;
+  logic [6:0] advance_c;
   logic [OUT_POS_W-1:0] out_c;
   logic [15:0] offset_c;
   dec_code_e code_c;
   logic full_c;
   logic [5:0] start_d;
   logic [3:0] nib_d;
+  logic [6:0] advance_d;
   logic [OUT_POS_W-1:0] out_d;
   logic [15:0] offset_d;
   dec_code_e code_d;
@@ -213,10 +215,11 @@ module bic_lz4_dec_parse
     end
   end
 
-  // sequences C and D
+  // sequences C and D, positions summed from the nibbles so that one add follows out_r
   assign start_c = start_b + 6'd3;
   assign nib_c = view[start_c][3:0];
-  assign out_c = out_b + OUT_POS_W'(nib_b) + OUT_POS_W'(4);
+  assign advance_c = 7'(lit_a) + 7'(nib_a) + 7'(nib_b) + 7'd8;
+  assign out_c = out_r + OUT_POS_W'(advance_c);
   assign offset_c = {view[start_c+6'd2], view[start_c+6'd1]};
   assign code_c = match_check(out_c, offset_c, OUT_POS_W'(nib_c) + OUT_POS_W'(4));
   assign full_c = full_b && (lit_b == '0) && (view[start_c][7:4] == '0) && (nib_c != 4'hF) &&
@@ -224,7 +227,8 @@ module bic_lz4_dec_parse
 
   assign start_d = start_b + 6'd6;
   assign nib_d = view[start_d][3:0];
-  assign out_d = out_c + OUT_POS_W'(nib_c) + OUT_POS_W'(4);
+  assign advance_d = advance_c + 7'(nib_c) + 7'd4;
+  assign out_d = out_r + OUT_POS_W'(advance_d);
   assign offset_d = {view[start_d+6'd2], view[start_d+6'd1]};
   assign code_d = match_check(out_d, offset_d, OUT_POS_W'(nib_d) + OUT_POS_W'(4));
   assign full_d = full_c && (lit_a == '0) && (view[start_d][7:4] == '0) && (nib_d != 4'hF) &&

@@ -183,6 +183,16 @@ module bic_lz4_dec_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       heads[0].kind == RUN_END && ready[ctx] |-> used_r[ctx] == '0)
   else $error("bic_lz4_dec_plan: job end with a run half taken");
+
+  for (genvar k = 1; k < RUNS; k++) begin : g_bank_check
+    for (genvar e = 0; e < k; e++) begin : g_earlier
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          plan_r.valid && plan_r.runs[k].valid && plan_r.runs[k].hist && plan_r.runs[e].valid &&
+          plan_r.runs[e].hist && plan_r.runs[k].port == plan_r.runs[e].port |->
+          (plan_r.runs[k].banks & plan_r.runs[e].banks) == '0)
+      else $error("bic_lz4_dec_plan: two matches read one history bank of a port");
+    end
+  end
 `endif
 
 endmodule
