@@ -292,23 +292,23 @@ LZ4 decompressor
 ``bic_lz4_dec`` decodes block jobs of two classes, host and promotion. Each class has its
 own job queue, its own input RAM of 17-beat slots (two for host jobs, one for promotion
 jobs, so a promotion never holds a host slot), its own parser and run queue, and its own
-1 KB history context. A job fetches its stored bytes with one memory request of up to 17
-beats from the line that holds its first byte, and starts only when its whole input is
+1 KB history context. A job fetches its stored bytes with one memory request of up to
+17 beats from the line that holds its first byte, and starts only when its whole input is
 buffered and its class holds 16 line credits. The parser decodes up to two sequences per
 cycle. It takes a third when the second and third are bare matches (no literals and no
-length-extension bytes), and a fourth when all four are, so a cycle never pushes more
-than four runs. It checks every validation rule. A failed check travels behind the data
-as an end of job entry, so a job completes only after its whole block has been validated.
-One shared executor fills a 16-byte output window per cycle with up to four runs,
-carrying the rest of a run into the next cycle. Offsets below 16 repeat their pattern inside the window, and a later match may
-copy bytes that an earlier match wrote in the same window. A match whose source lies more
-than 16 bytes back reads the history through one of two read ports. A port addresses its
-sixteen byte banks one by one, so it serves every match of the window whose source bytes
-fall in banks it has not yet given to another match. The window ends before the first
-match that finds no port with its banks free.
-The host context goes first unless an urgent promotion is older, so a host job preempts a
-promotion at any cycle and the promotion resumes with its state intact. Output lines carry
-their class, destination tag and line index.
+length-extension bytes), and a fourth when all four are, so a cycle never pushes more than
+four runs. It checks every validation rule. A failed check travels behind the data as an
+end of job entry, so a job completes only after its whole block has been validated. One
+shared executor fills a 16-byte output window per cycle with up to four runs, carrying the
+rest of a run into the next cycle. Offsets below 16 repeat their pattern inside the
+window, and a later match may copy bytes that an earlier match wrote in the same window. A
+match whose source lies more than 16 bytes back reads the history through one of two read
+ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
+window whose source bytes fall in banks it has not yet given to another match. The window
+ends before the first match that finds no port with its banks free. The host context goes
+first unless an urgent promotion is older, so a host job preempts a promotion at any cycle
+and the promotion resumes with its state intact. Output lines carry their class,
+destination tag and line index.
 
 .. list-table::
    :header-rows: 1
