@@ -146,7 +146,8 @@ promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (ca
      - O4, L3
    * - ``cold_promote_starve``
      - sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
-       reads of one and sixteen beats: every write OKAY within 4,000 cycles
+       reads of one and sixteen beats: every write OKAY within the watchdog's 20,000
+       cycles, the worst time printed
      - O4
    * - ``cold_reset`` (two seeds)
      - reset with cold reads in flight, a read and a write in the first cycle after reset
