@@ -6,6 +6,10 @@
   longint unsigned cold_pages[$];
   string cold_labels[$];
 
+  // shared with forked background traffic, so they are members rather than automatic variables
+  bit background_on;
+  bit background_done;
+
   task automatic run_cold(string name, output bit known);
     known = 1;
     case (name)
@@ -20,9 +24,10 @@
       "cold_promote_corrupt": cold_promote_corrupt();
       "cold_promote_read": cold_promote_read();
       "cold_promote_cap": cold_promote_cap();
+      "cold_promote_starve": cold_promote_starve();
       "cold_reset": cold_reset();
-      "cold_latency": cold_latency(0);
-      "cold_latency_promote": cold_latency(1);
+      "cold_latency": cold_latency();
+      "cold_latency_promote": cold_latency_promote();
       "cold_latency_match4": cold_latency_match4();
       default: known = 0;
     endcase
@@ -223,13 +228,15 @@
   // every corruption kind answered with SLVERR and zero data on every beat, logged, with other traffic moving
   task automatic cold_stream_error();
     int blocks[$];
-    bit background_done;
+    longint unsigned good_pages[$];
     cold_start(1024, 64, 48);
     preload_corrupt(300, 1, blocks);
     preload_corpora(100, 5);
+    for (int i = blocks.size(); i < cold_pages.size(); i++) good_pages.push_back(cold_pages[i]);
     for (int page = 10; page < 14; page++) write_now(line_addr(page, 0), 63, BURST_INCR, 0);
     quiet_knobs();
     apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_DECODE);
+    background_done = 0;
 
     // hot and good cold reads on IDs 8 to 15 keep running while the errors are answered
     fork
@@ -237,7 +244,7 @@
         for (int i = 0; i < 1500 && !stop_requested; i++) begin
           host_txn txn;
           if (i % 2) txn = random_txn(10, 4, 30, 15, 8);
-          else txn = random_txn(cold_pages[$urandom_range(cold_pages.size() - 1, 0)], 1, 0, 15, 8);
+          else txn = random_txn(good_pages[$urandom_range(good_pages.size() - 1, 0)], 1, 0, 15, 8);
           txn.id += 8;
           while (host.pending >= 12 && !stop_requested) @(posedge env.host_vif.clk);
           host.submit(txn);
@@ -271,7 +278,7 @@
     // random reads over broken and good pages together
     busy_knobs();
     for (int i = 0; i < 600 && !stop_requested; i++) begin
-      longint unsigned page = i % 2 ? 301 + $urandom_range(5, 0) : cold_pages[$urandom_range(cold_pages.size() - 1, 0)];
+      longint unsigned page = i % 2 ? 301 + $urandom_range(5, 0) : good_pages[$urandom_range(good_pages.size() - 1, 0)];
       submit_windowed(random_txn(page, 1, 0, 31), 40);
     end
     env.wait_host_idle();
@@ -504,7 +511,7 @@
       wait_txn(txn);
       env.wait_host_idle();
       write_now(line_addr(10 + kind % 4, kind), 0, BURST_INCR, 6);
-      read_now(line_addr(cold_pages[kind], 20), 3, BURST_INCR, 7);
+      read_now(line_addr(cold_pages[blocks.size() + kind], 20), 3, BURST_INCR, 7);
     end
     env.flush_and_check();
   endtask
@@ -570,6 +577,46 @@
       for (int i = 0; i < 12; i++) expect_promoted(100 + 12 * phase + i, $sformatf("cap %h", caps[phase]));
     end
     apb.write(REG_CAP, 32'h8000_0000);
+    env.flush_and_check();
+  endtask
+
+  // writes to cold pages under a steady stream of host cold reads, each answered within a bound
+  task automatic cold_promote_starve();
+    longint unsigned readers[$];
+    host_txn writes[$];
+    cold_start(1024, 64, 48);
+    preload_corpora(100, 91);
+    foreach (cold_pages[i]) readers.push_back(cold_pages[i]);
+    for (int i = 0; i < 16; i++) begin
+      void'(cold_pack_corpus(CORPUS_TEXT + i % 2, 700 + i));
+      add_cold(300 + i, "starve");
+    end
+    quiet_knobs();
+
+    background_on = 1;
+    fork
+      while (background_on && !stop_requested) begin
+        longint unsigned page = readers[$urandom_range(readers.size() - 1, 0)];
+        if ($urandom_range(1, 0)) submit_windowed(make_read(line_addr(page, $urandom_range(63, 0)), 0), 40);
+        else submit_windowed(make_read(line_addr(page, 16 * $urandom_range(3, 0)), 15), 40);
+      end
+    join_none
+
+    env.wait_cycles(600);
+    for (int i = 0; i < 16 && !stop_requested; i++) begin
+      host_txn txn = make_write(line_addr(300 + i, $urandom_range(63, 0)), 0, BURST_INCR, 8 + i % 4);
+      writes.push_back(txn);
+      host.submit(txn);
+      env.wait_cycles(400);
+    end
+    foreach (writes[i]) wait_txn(writes[i]);
+    background_on = 0;
+    env.wait_host_idle();
+    foreach (writes[i]) begin
+      check_txn_resp(writes[i], RESP_OKAY, "write to a cold page among cold reads");
+      if (writes[i].done_cycle - writes[i].accept_cycle > 4000)
+        tb_error($sformatf("%s took %0d cycles", writes[i].describe(), writes[i].done_cycle - writes[i].accept_cycle));
+    end
     env.flush_and_check();
   endtask
 
@@ -645,25 +692,10 @@
     else print_figure(what, real'(worst), 160.0, 1, "cycles");
   endfunction
 
-  // a write-triggered promotion of a fresh text page, left decoding when the measured read arrives
-  task automatic start_promotion(longint unsigned page, output host_txn write);
-    write = make_write(line_addr(page, 20), 0, BURST_INCR, 9);
-    host.submit(write);
-    while (!write.accepted && !stop_requested) @(posedge env.host_vif.clk);
-    env.wait_cycles(36);
-  endtask
-
-  task automatic cold_latency(bit with_promotion);
+  task automatic cold_latency();
     int unsigned positions[6] = '{0, 15, 16, 31, 47, 63};
-    longint unsigned promote_page = 500;
-    string suffix = with_promotion ? ", promotion decoding" : "";
     cold_start(1024, 128, 64);
     preload_corpora(100, 71);
-    if (with_promotion)
-      for (int i = 0; i < 40; i++) begin
-        void'(cold_pack_corpus(CORPUS_TEXT, 600 + i));
-        add_cold(500 + i, "promotion");
-      end
     quiet_knobs();
 
     for (int kind = CORPUS_ZERO; kind <= CORPUS_RANDOM && !stop_requested; kind++) begin
@@ -674,26 +706,79 @@
         int unsigned line = positions[p];
         longint unsigned page = kind <= CORPUS_POINTER ? 100 + kind : 104 + 2 * (kind - CORPUS_FLOAT) + line / 32;
         longint latency;
-        host_txn write;
         read_now(line_addr(page, (line + 32) % 64));
         env.wait_cycles(20);
-        if (with_promotion) start_promotion(promote_page++, write);
         measure_read(page, line, latency);
-        if (with_promotion) begin
-          wait_txn(write);
-          check_txn_resp(write, RESP_OKAY, "promotion beside the measured read");
-        end
         if (latency < 0) failed = 1;
         if (latency > worst) worst = latency;
         list = {list, $sformatf(" %0d:%0d", line, latency)};
       end
-      tb_note($sformatf("cold read first data, %s%s, line:cycles%s", corpus_label(kind), suffix, list));
-      report_latency($sformatf("cold 64 B read first data, %s%s", corpus_label(kind), suffix), worst, failed);
+      tb_note($sformatf("cold read first data, %s, line:cycles%s", corpus_label(kind), list));
+      report_latency($sformatf("cold 64 B read first data, %s", corpus_label(kind)), worst, failed);
     end
-    if (!with_promotion) begin
-      decode_rate();
-      shape_latency("113 sequences of 9 bytes", 200, 4, 4, 5, 113, 7);
+    decode_rate();
+    shape_latency("113 sequences of 9 bytes", 200, 4, 4, 5, 113, 7);
+    env.flush_and_check();
+  endtask
+
+  // Reads a text page three times, which takes its count to the promotion threshold, and waits until the policy
+  // promotion's fetch of the extent has returned, so the decoder is busy with the promotion.
+  task automatic start_policy_promotion(longint unsigned page);
+    int unsigned length;
+    longint unsigned extent = env.block_addr(page, 0, length);
+    bit started = 0;
+    for (int i = 0; i < 3; i++) read_now(line_addr(page, 10 * i));
+    mem.set_watch(extent, CLASS_BYTES[env.cold_class_of[page]]);
+    for (int i = 0; i < 4000 && !stop_requested && !started; i++) begin
+      @(posedge env.host_vif.clk);
+      started = mem.watch_r_beats > 0;
     end
+    if (!started) tb_error($sformatf("no policy promotion of page %0d started", page));
+    env.wait_cycles(20);
+  endtask
+
+  // First data while a policy promotion decodes. Every count only grows, so each measured page is read only twice
+  // (below the threshold of three) and every position gets fresh pages. On odd positions the cap drops to zero once
+  // the promotion has started.
+  task automatic cold_latency_promote();
+    int unsigned positions[6] = '{0, 15, 16, 31, 47, 63};
+    longint unsigned promote_page = 500;
+    layout.place(1024, 128, 96);
+    layout.epoch_len = 0;
+    layout.promote_threshold = 3;
+    env.strict_tier = 0;
+    env.start();
+    cold_pages.delete();
+    cold_labels.delete();
+    foreach (positions[p]) preload_corpora(100 + 10 * p, 81 + p);
+    for (int i = 0; i < 40; i++) begin
+      void'(cold_pack_corpus(CORPUS_TEXT, 600 + i));
+      add_cold(500 + i, "promotion");
+    end
+    quiet_knobs();
+
+    for (int kind = CORPUS_ZERO; kind <= CORPUS_RANDOM && !stop_requested; kind++) begin
+      longint worst = 0;
+      bit failed = 0;
+      string list = "";
+      foreach (positions[p]) begin
+        int unsigned line = positions[p];
+        longint unsigned base = 100 + 10 * p;
+        longint unsigned page = kind <= CORPUS_POINTER ? base + kind : base + 4 + 2 * (kind - CORPUS_FLOAT) + line / 32;
+        longint latency;
+        read_now(line_addr(page, (line + 32) % 64));
+        start_policy_promotion(promote_page++);
+        if (p % 2) apb.write(REG_CAP, 0);
+        measure_read(page, line, latency);
+        if (p % 2) apb.write(REG_CAP, 32'h8000_0000);
+        if (latency < 0) failed = 1;
+        if (latency > worst) worst = latency;
+        list = {list, $sformatf(" %0d:%0d", line, latency)};
+      end
+      tb_note($sformatf("cold read first data, %s, promotion decoding, line:cycles%s", corpus_label(kind), list));
+      report_latency($sformatf("cold 64 B read first data, %s, promotion decoding", corpus_label(kind)), worst, failed);
+    end
+    env.wait_cycles(3000);
     env.flush_and_check();
   endtask
 

@@ -95,6 +95,8 @@ module bic_hazard_tb;
   logic [PAGE_W-1:0] hot_page;
   tier_e hot_tier;
   logic [HOT_W-1:0] hot_count;
+  logic [TAG_W-1:0] id_tag;
+  logic [7:0] id;
   logic idle;
   logic err_valid;
   err_rec_t err;
@@ -168,6 +170,8 @@ module bic_hazard_tb;
       .o_hot_page        (hot_page),
       .o_hot_tier        (hot_tier),
       .o_hot_count       (hot_count),
+      .o_id_tag          (id_tag),
+      .i_id              (id),
       .o_idle            (idle),
       .o_err_valid       (err_valid),
       .o_err             (err),
@@ -221,6 +225,9 @@ module bic_hazard_tb;
   int r_expect[MAX_REQS][LINES];
   int r_result[MAX_REQS][LINES];
   int tag_req[TAGS];
+  int r_id[MAX_REQS];
+  // the id a front end holds for each tag, handed to a new request as soon as a tag is free
+  int tag_id[TAGS];
   int tag_free_cyc[TAGS];
   bit tag_busy[TAGS];
 
@@ -523,6 +530,8 @@ module bic_hazard_tb;
       end
     end
 
+    id = 8'(tag_id[id_tag]);
+
     drive_cache();
     drive_migration();
   endtask
@@ -696,6 +705,8 @@ module bic_hazard_tb;
       r_tag[a] = int'(iq.tag);
       tag_req[iq.tag] = a;
       tag_busy[iq.tag] = 1'b1;
+      r_id[a] = int'($urandom % 256);
+      tag_id[iq.tag] = r_id[a];
       r_counted[a] = 0;
       r_expect_err[a] = cfg.fatal ||
           (page_kind.exists(r_page[a]) &&
@@ -830,6 +841,7 @@ module bic_hazard_tb;
     r_mem_out[a] = 1'b0;
     r_resp[a] = resp;
     tag_busy[r_tag[a]] = 1'b0;
+    tag_id[r_tag[a]] = int'($urandom % 256);
     if (r_counted[a] > 1) fail($sformatf("request %0d counted %0d times", a, r_counted[a]));
     if (resp == int'(AXI_RESP_OKAY) && !cfg.fatal && r_counted[a] != 1)
       fail($sformatf("request %0d answered without being counted", a));
@@ -1171,7 +1183,7 @@ module bic_hazard_tb;
       else if (r_page[a] == 51) cause = ERR_STREAM;
       if (cause != ERR_NONE) begin
         key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
-                        r_tag[a]);
+                        r_id[a]);
         if (!err_want.exists(key)) err_want[key] = 0;
         err_want[key]++;
       end
@@ -1187,21 +1199,23 @@ module bic_hazard_tb;
     finish_test("cold_reads");
   endtask
 
-  // a write parked on a long zero-page fill while more than half the sequence space of
-  // later requests passes, then a read of its lines
-  task automatic test_seq_wrap(int fillers);
+  // a write parked on a long zero-page fill while many later requests pass, then a read of
+  // its lines; intake stops only when the fillers reach half the sequence space
+  task automatic test_seq_wrap(int fillers, int delay);
     string name;
     int last;
+    int age_limit;
     name = $sformatf("seq_wrap_%0d", fillers);
     reset_env();
-    mig_delay = 300;
+    mig_delay = delay;
+    age_limit = (1 << (SEQ_W - 1)) - 2;
     add_page(30, KIND_ZERO, 1'b1);
     add_page(31, KIND_HOT, 1'b1);
     add_req(1'b1, 30, 0, 7);
     for (int i = 0; i < fillers; i++) add_req(1'b0, 31, i % LINES, i % LINES);
     add_req(1'b0, 30, 2, 4);
     last = req_count - 1;
-    run(name, 10000, 1'b0);
+    run(name, 8 * delay + 4 * fillers, 1'b0);
     if (!r_done[last] || r_done_cyc[last] <= r_done_cyc[0])
       fail("read finished before the older write to its lines");
     for (int l = 2; l <= 4; l++) begin
@@ -1210,6 +1224,10 @@ module bic_hazard_tb;
     // the fill must outlast most of the fillers for the case to mean anything
     if (r_done_cyc[0] <= r_acc_cyc[(fillers<120)?fillers : 120])
       fail("write finished before the fillers passed it");
+    if (fillers < age_limit && r_acc_cyc[fillers] >= r_done_cyc[0])
+      fail("intake stopped behind the parked write");
+    if (fillers > age_limit + 2 && r_acc_cyc[age_limit+2] <= r_done_cyc[0])
+      fail("intake ran past half the sequence space");
     finish_test(name);
   endtask
 
@@ -1244,7 +1262,7 @@ module bic_hazard_tb;
       else if (r_err_beat[a] >= 0) cause = ERR_HOST_MEM;
       if (cause != ERR_NONE) begin
         key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
-                        r_tag[a]);
+                        r_id[a]);
         if (!err_want.exists(key)) err_want[key] = 0;
         err_want[key]++;
       end
@@ -1328,8 +1346,9 @@ module bic_hazard_tb;
     test_fill_error();
     test_cold_and_fatal();
     test_cold_reads();
-    test_seq_wrap(120);
-    test_seq_wrap(200);
+    test_seq_wrap(120, 300);
+    test_seq_wrap(1500, 2500);
+    test_seq_wrap(2300, 2500);
     test_host_mem_errors();
     for (int seed = 1; seed <= 4; seed++) test_random(seed, 1500);
     test_reset_mid_traffic();
