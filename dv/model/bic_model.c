@@ -157,7 +157,7 @@ static void decode(const uint8_t *raw, entry_t *entry) {
   entry->cls = (unsigned)bits(raw, 4, 3);
   entry->loc = (uint32_t)bits(raw, 8, 27);
   for (int k = 0; k < 4; k++) entry->len[k] = (unsigned)bits(raw, 40 + 11 * k, 11);
-  entry->reserved_bit = bits(raw, 7, 1) || bits(raw, 35, 5) || bits(raw, 98, 30);
+  entry->reserved_bit = bits(raw, 7, 1) || bits(raw, 35, 5) || bits(raw, 106, 22);
 }
 
 static const unsigned class_bytes[5] = {512, 1024, 1536, 2048, 3072};

@@ -274,8 +274,13 @@ class bic_test;
       "perf_latency": perf_latency();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_mig(name, found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
+    ownership_after(name);
     finished = 1;
   endtask
 
@@ -2271,4 +2276,6 @@ class bic_test;
     if (free != 0) tb_error($sformatf("STAT_HI of counter %0d is %h", STAT_ZERO_FILL, free));
     env.flush_and_check();
   endtask
+
+  `include "bic_tests_mig.svh"
 endclass

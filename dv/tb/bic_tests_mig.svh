@@ -1,0 +1,658 @@
+  // dispatch of the review-finding, demotion and policy tests
+  task automatic run_mig(string name, output bit found);
+    found = 1;
+    case (name)
+      "epoch_idle": epoch_idle();
+      "hot_count_once": hot_count_once();
+      "err_storm_ids": err_storm_ids();
+      "parked_throughput": parked_throughput();
+      "refill_frames": refill_frames();
+      "write_queue_latency": write_queue_latency();
+      default: found = 0;
+    endcase
+  endtask
+
+  // the existing tests that take frames end with the ownership walk as well
+  task automatic ownership_after(string name);
+    string names[$] = '{"smoke", "hot_directed", "hot_random", "zero_page", "zero_two_writes", "zero_fill_race",
+                        "proto_two_writes", "proto_replay_pass", "rw_collide", "meta_miss_many", "meta_writeback",
+                        "full_tags", "frame_exhaust", "cap_zero", "cap_unlimited", "zero_random", "o2_drain_order",
+                        "mem_split", "fill_burst", "mem_error", "meta_invalid", "demote_write_race",
+                        "reset_mid_traffic", "perf_hot_random"};
+    foreach (names[i])
+      if (names[i] == name && !stop_requested && env.initialized) begin
+        ownership_check($sformatf("end of %s", name));
+        return;
+      end
+  endtask
+
+  // DRAM image access
+
+  function automatic bit [127:0] dram_entry(longint unsigned page);
+    longint unsigned addr = longint'(layout.meta_base) * 512 + 16 * page;
+    bit [511:0] line;
+    dram_read_line(addr & ~64'h3f, line);
+    return line[8*int'(addr&63)+:128];
+  endfunction
+
+  function automatic int unsigned entry_hot(longint unsigned page);
+    bit [127:0] entry = dram_entry(page);
+    return int'(entry[89:84]);
+  endfunction
+
+  function automatic int unsigned entry_epoch(longint unsigned page);
+    bit [127:0] entry = dram_entry(page);
+    return int'(entry[105:90]);
+  endfunction
+
+  function automatic int unsigned entry_tier(longint unsigned page);
+    bit [127:0] entry = dram_entry(page);
+    return int'(entry[1:0]);
+  endfunction
+
+  // ownership of every frame and extent after FLUSH
+
+  // Owners are kept per pool item: 0 none, a page as page + 1, the DRAM stack as -1 and the never-allocated range
+  // as -2. Runs on the DRAM image only, so FLUSH must have completed with the block idle.
+  task automatic ownership_walk(string what, output int unsigned errors);
+    bit [31:0] status[4];
+    int owner[];
+    int unsigned reported = 0;
+    errors = 0;
+    for (int c = 0; c < POOLS; c++) begin
+      int unsigned base = layout.pool_base[c];
+      int unsigned count = layout.pool_count[c];
+      int unsigned unit = POOL_UNITS[c];
+      int unsigned owned_free = 0;
+      owner = new[count];
+      apb.read(REG_FREE_COUNT + 12'(16 * c), status[0]);
+      apb.read(REG_STACK_DEPTH + 12'(16 * c), status[1]);
+      apb.read(REG_BUMP + 12'(16 * c), status[2]);
+      apb.read(REG_CACHED + 12'(16 * c), status[3]);
+      if (status[3] != 0) begin
+        errors++;
+        tb_error($sformatf("%s: pool %0d holds %0d pointers on chip after FLUSH", what, c, status[3]));
+      end
+      if (status[2] > count) begin
+        errors++;
+        tb_error($sformatf("%s: pool %0d BUMP %0d above POOL_COUNT %0d", what, c, status[2], count));
+        continue;
+      end
+      if (status[0] != status[1] + status[3] + count - status[2]) begin
+        errors++;
+        tb_error($sformatf("%s: pool %0d FREE_COUNT %0d with STACK_DEPTH %0d, CACHED %0d, BUMP %0d of %0d", what, c,
+                           status[0], status[1], status[3], status[2], count));
+      end
+
+      // pages
+      for (longint unsigned page = 0; page < layout.host_pages; page++) begin
+        bit [127:0] entry = dram_entry(page);
+        int unsigned item;
+        int unsigned pool;
+        if (entry[1:0] == 1) pool = 0;
+        else if (entry[1:0] == 2 && entry[6:4] <= 4) pool = int'(entry[6:4]) + 1;
+        else continue;
+        if (pool != c) continue;
+        if (entry[34:8] < base || (entry[34:8] - base) % unit != 0 || (entry[34:8] - base) / unit >= count) begin
+          errors++;
+          if (reported++ < 10)
+            tb_error($sformatf("%s: page %0d points at %h, outside pool %0d", what, page, entry[34:8], c));
+          continue;
+        end
+        item = (int'(entry[34:8]) - base) / unit;
+        if (owner[item] != 0) begin
+          errors++;
+          if (reported++ < 10)
+            tb_error($sformatf("%s: pool %0d item %0d owned by page %0d and by %0d", what, c, item, page,
+                               owner[item]));
+        end else owner[item] = int'(page) + 1;
+      end
+
+      // free stack in DRAM
+      for (int unsigned i = 0; i < status[1] && i < count; i++) begin
+        bit [31:0] word = dram_get_word(longint'(layout.stack_base[c]) * 512 + 4 * i);
+        int unsigned pointer = word[26:0];
+        int unsigned item;
+        if (word[31:27] != 0 || pointer < base || (pointer - base) % unit != 0 || (pointer - base) / unit >= count) begin
+          errors++;
+          if (reported++ < 10) tb_error($sformatf("%s: pool %0d stack entry %0d is %h", what, c, i, word));
+          continue;
+        end
+        item = (pointer - base) / unit;
+        if (item >= status[2]) begin
+          errors++;
+          if (reported++ < 10)
+            tb_error($sformatf("%s: pool %0d stack entry %0d holds item %0d, never allocated", what, c, i, item));
+        end
+        if (owner[item] != 0) begin
+          errors++;
+          if (reported++ < 10)
+            tb_error($sformatf("%s: pool %0d item %0d on the free stack and owned by %0d", what, c, item, owner[item]));
+        end else begin
+          owner[item] = -1;
+          owned_free++;
+        end
+      end
+      if (status[1] > count) begin
+        errors++;
+        tb_error($sformatf("%s: pool %0d STACK_DEPTH %0d above POOL_COUNT %0d", what, c, status[1], count));
+      end
+
+      // never allocated
+      for (int unsigned item = status[2]; item < count; item++) begin
+        if (owner[item] != 0) begin
+          errors++;
+          if (reported++ < 10)
+            tb_error($sformatf("%s: pool %0d item %0d past BUMP is owned by %0d", what, c, item, owner[item]));
+        end else begin
+          owner[item] = -2;
+          owned_free++;
+        end
+      end
+
+      for (int unsigned item = 0; item < count; item++)
+        if (owner[item] == 0) begin
+          errors++;
+          if (reported++ < 10) tb_error($sformatf("%s: pool %0d item %0d is owned by nothing", what, c, item));
+        end
+      if (owned_free != status[0]) begin
+        errors++;
+        tb_error($sformatf("%s: pool %0d FREE_COUNT %0d, free list holds %0d items", what, c, status[0], owned_free));
+      end
+    end
+  endtask
+
+  // quiesce, FLUSH, the model's image check, then the ownership walk
+  task automatic ownership_check(string what, bit reenable = 1);
+    int unsigned errors;
+    bit was_enabled = env.enabled;
+    env.flush_and_check(0);
+    if (stop_requested) return;
+    ownership_walk(what, errors);
+    tb_note($sformatf("%s: ownership walk after FLUSH, %0d errors", what, errors));
+    if (reenable && was_enabled) env.set_enable(1);
+  endtask
+
+  // hotness
+
+  function automatic int unsigned decayed(int unsigned hot, int unsigned passed);
+    int unsigned value = passed >= 6 ? 0 : hot >> passed;
+    return value >= 63 ? 63 : value + 1;
+  endfunction
+
+  // One page per idle time. The count is built with the epoch counter stopped, the counter then runs for the idle
+  // time and the page is read once, half an epoch away from a counter step. The stamps before and after are read
+  // from DRAM, so the decay is checked against the epochs that the block itself counted.
+  task automatic epoch_idle();
+    int unsigned idle_epochs[$] = '{255, 256, 257, 65535, 65536};
+    int unsigned epoch_len = 8;
+    layout.place(256, 32);
+    layout.epoch_len = 0;
+    env.start();
+    quiet_knobs();
+    env.watchdog_cycles = 600000;
+    foreach (idle_epochs[k]) begin
+      longint unsigned page = 10 + k;
+      int unsigned hot_before;
+      int unsigned stamp_before;
+      int unsigned hot_after;
+      int unsigned stamp_after;
+      int unsigned passed;
+      int unsigned expected;
+      longint start_cycle;
+      longint target;
+      host_txn txn;
+
+      apb.write(REG_EPOCH_LEN, 0);
+      write_now(line_addr(page, 0), 0, BURST_INCR, 1);
+      for (int i = 0; i < 20; i++) read_now(line_addr(page, i), 0, BURST_INCR, 2);
+      ownership_check($sformatf("page %0d before idling", page));
+      hot_before = entry_hot(page);
+      stamp_before = entry_epoch(page);
+      if (hot_before < 16) tb_error($sformatf("page %0d: HOT %0d after 21 accesses with the epoch counter stopped", page,
+                                              hot_before));
+
+      apb.write(REG_EPOCH_LEN, epoch_len);
+      start_cycle = apb.last_cycle + 1;
+      target = start_cycle + longint'(idle_epochs[k]) * epoch_len + epoch_len / 2;
+      while (cycle < target - 1 && !stop_requested) @(posedge env.host_vif.clk);
+      txn = make_read(line_addr(page, 40), 0, BURST_INCR, 3);
+      host.submit(txn);
+      wait_txn(txn);
+      apb.write(REG_EPOCH_LEN, 0);
+      ownership_check($sformatf("page %0d after idling", page));
+      hot_after = entry_hot(page);
+      stamp_after = entry_epoch(page);
+      passed = (stamp_after - stamp_before) % 65536;
+      expected = int'((txn.accept_cycle - start_cycle) / epoch_len) % 65536;
+      tb_note($sformatf("page %0d: %0d epochs idle (read %0d cycles after the counter started), stamps %0d and %0d, HOT %0d then %0d",
+                        page, idle_epochs[k], txn.accept_cycle - start_cycle, stamp_before, stamp_after, hot_before,
+                        hot_after));
+      if (passed != expected && (passed + 1) % 65536 != expected && passed != (expected + 1) % 65536)
+        tb_error($sformatf("page %0d: stamps %0d and %0d are %0d epochs apart, expected %0d give or take one", page,
+                           stamp_before, stamp_after, passed, expected));
+      if (passed != expected) tb_note($sformatf("page %0d: the counter stepped %0d epochs, not %0d", page, passed,
+                                                expected));
+      if (hot_after != decayed(hot_before, passed))
+        tb_error($sformatf("page %0d: HOT %0d after %0d epochs from %0d, expected %0d", page, hot_after, passed,
+                           hot_before, decayed(hot_before, passed)));
+    end
+    ownership_check("end of test");
+  endtask
+
+  // Reads that follow a write to the same line wait for it, and writes to a zero page wait for the fill, so many
+  // of these requests park and replay. Each must still count once.
+  task automatic hot_count_once();
+    int unsigned counts[$] = '{40, 80, 30, 12};
+    host_txn pair[2];
+    layout.place(256, 32);
+    layout.epoch_len = 0;
+    env.start();
+    quiet_knobs();
+
+    // directed: a lone write to a zero page, then a write and a read of one line back to back on a hot page
+    write_now(line_addr(30, 3), 0, BURST_INCR, 1);
+    write_now(line_addr(31, 3), 0, BURST_INCR, 1);
+    mem.write_extra = 40;
+    pair[0] = make_write(line_addr(31, 5), 0, BURST_INCR, 2);
+    pair[1] = make_read(line_addr(31, 5), 0, BURST_INCR, 3);
+    host.submit(pair[0]);
+    host.submit(pair[1]);
+    env.wait_host_idle();
+    ownership_check("directed cases", 1);
+    if (entry_hot(30) != 1) tb_error($sformatf("page 30: HOT %0d after one write to a zero page, expected 1",
+                                               entry_hot(30)));
+    if (entry_hot(31) != 3)
+      tb_error($sformatf("page 31: HOT %0d after a fill write, then a write and a read of one line (read accepted %0d cycles after the write), expected 3",
+                         entry_hot(31), pair[1].accept_cycle - pair[0].accept_cycle));
+    mem.write_extra = 40;
+    foreach (counts[k]) begin
+      longint unsigned page = 20 + k;
+      int unsigned issued = 0;
+      host_txn txns[$];
+      while (issued < counts[k] && !stop_requested) begin
+        int unsigned line = $urandom_range(60, 0);
+        int unsigned kind = k == 2 && issued > 0 ? 2 : $urandom_range(3, 0);
+        host_txn group[$];
+        case (kind)
+          0: begin
+            group.push_back(make_write(line_addr(page, line), 0, BURST_INCR, 1));
+            group.push_back(make_read(line_addr(page, line), 0, BURST_INCR, 2));
+            group.push_back(make_read(line_addr(page, line), 1, BURST_INCR, 3));
+          end
+          1: begin
+            group.push_back(make_write(line_addr(page, line), 1, BURST_INCR, 4, 1));
+            group.push_back(make_write(line_addr(page, line + 1), 0, BURST_INCR, 5, 1));
+            group.push_back(make_read(line_addr(page, line), 3, BURST_WRAP, 6));
+          end
+          2: group.push_back(make_read(line_addr(page, line), 0, BURST_INCR, 7));
+          default: begin
+            group.push_back(make_write(line_addr(page, line), 0, BURST_INCR, 8));
+            group.push_back(make_write(line_addr(page, line + 2), 0, BURST_INCR, 8));
+            group.push_back(make_read(line_addr(page, line + 2), 0, BURST_INCR, 9));
+            group.push_back(make_write(line_addr(page, line + 2), 0, BURST_INCR, 10, 1));
+          end
+        endcase
+        foreach (group[i]) begin
+          if (issued == counts[k]) break;
+          host.submit(group[i]);
+          txns.push_back(group[i]);
+          issued++;
+        end
+        if ($urandom_range(3, 0) == 0) env.wait_host_idle();
+      end
+      env.wait_host_idle();
+      foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, "hotness traffic");
+    end
+    mem.write_extra = 0;
+    ownership_check("after the counted accesses", 0);
+    foreach (counts[k]) begin
+      int unsigned expected = counts[k] > 63 ? 63 : counts[k];
+      int unsigned seen = entry_hot(20 + k);
+      tb_note($sformatf("page %0d: %0d accesses, HOT %0d", 20 + k, counts[k], seen));
+      if (seen != expected) tb_error($sformatf("page %0d: HOT %0d after %0d accesses, expected %0d", 20 + k, seen,
+                                               counts[k], expected));
+    end
+  endtask
+
+  // error log under a storm of errors
+
+  class storm_error;
+    int cause;
+    int unsigned id;
+    bit [37:0] addr;
+    longint unsigned page;
+    host_txn txn;
+  endclass
+
+  function automatic bit [37:0] range_start(host_txn txn);
+    bit [37:0] line = {txn.addr[37:6], 6'd0};
+    if (txn.burst == BURST_WRAP) return line & ~38'((txn.len + 1) * 64 - 1);
+    return line;
+  endfunction
+
+  // one failing request of a chosen kind; the record address is AxADDR for a rejection and the first line of the
+  // range otherwise
+  function automatic storm_error make_error(int kind, int unsigned id, longint unsigned meta_page,
+                                            longint unsigned error_page, int unsigned error_line);
+    storm_error error = new();
+    bit [37:0] addr;
+    host_txn txn;
+    case (kind)
+      0, 1: begin
+        addr = line_addr(layout.host_pages + $urandom_range(5000, 0), $urandom_range(60, 0)) | 38'($urandom_range(63, 0));
+        txn = kind ? make_write(addr, $urandom_range(3, 0), BURST_INCR, id) : make_read(addr, 0, BURST_INCR, id);
+        error.cause = CAUSE_RANGE;
+      end
+      2, 3: begin
+        addr = line_addr($urandom_range(30, 1), $urandom_range(60, 0)) | 38'($urandom_range(63, 0));
+        txn = kind == 3 ? make_write(addr, 1, BURST_INCR, id) : make_read(addr, 2, BURST_INCR, id);
+        txn.size = $urandom_range(5, 0);
+        error.cause = CAUSE_BURST;
+      end
+      4, 5: begin
+        addr = line_addr(meta_page, $urandom_range(60, 0)) | 38'($urandom_range(63, 0));
+        txn = kind == 5 ? make_write(addr, 0, BURST_INCR, id) : make_read(addr, 3, BURST_WRAP, id);
+        txn.force_error = 1;
+        error.cause = CAUSE_META;
+        error.page = meta_page;
+      end
+      6: begin
+        txn = make_read(line_addr(error_page, error_line), 0, BURST_INCR, id);
+        txn.force_error = 1;
+        error.cause = CAUSE_HOST_MEM;
+      end
+      default: begin
+        txn = make_write(line_addr(error_page, error_line), 0, BURST_INCR, id);
+        txn.force_error = 1;
+        error.cause = CAUSE_HOST_MEM;
+      end
+    endcase
+    error.txn = txn;
+    error.id = id;
+    error.addr = error.cause == CAUSE_RANGE || error.cause == CAUSE_BURST ? txn.addr : range_start(txn);
+    return error;
+  endfunction
+
+  task automatic match_record(bit last, storm_error errors[$], string what);
+    int cause;
+    int unsigned id;
+    bit [37:0] addr;
+    bit valid;
+    bit matched = 0;
+    bit same_address = 0;
+    read_record(last, cause, id, addr, valid);
+    foreach (errors[i]) begin
+      if (errors[i].cause == cause && errors[i].addr == addr) begin
+        same_address = 1;
+        if (errors[i].id == id) matched = 1;
+      end
+      // the fill of an invalid entry is logged with the page address and ID 0
+      if (cause == CAUSE_META && errors[i].cause == CAUSE_META && id == 0 && addr == line_addr(errors[i].page, 0))
+        matched = 1;
+    end
+    if (!valid || !matched)
+      tb_error($sformatf("%s: %s record cause %0d id %0d addr %h valid %0d belongs to no failed request%s", what,
+                         last ? "last" : "first", cause, id, addr, valid,
+                         same_address ? " (a request with that cause and address has another ID)" : ""));
+  endtask
+
+  // Hot pages 1 to 8 carry good traffic, pages 40 to 47 have invalid entries, and lines 5 and 6 of pages 1 to 4
+  // answer with memory errors.
+  task automatic err_storm_ids();
+    longint unsigned meta_pages[$];
+    int unsigned low;
+    int unsigned high;
+    bit [31:0] count;
+    layout.place(512, 64);
+    env.start();
+    materialize(1, 8);
+    for (int p = 1; p <= 4; p++) write_now(line_addr(p, 5), 1, BURST_INCR, 1);
+    env.flush_and_check();
+    for (int p = 1; p <= 4; p++) begin
+      longint unsigned frame = longint'(bm_dram_entry_loc(p)) * 512;
+      if (p <= 2) mem.inject_read_error(frame + 5 * 64, 64);
+      else mem.inject_write_error(frame + 6 * 64, 64);
+    end
+    for (int p = 40; p < 48; p++) begin
+      env.write_entry(p, entry_bits(3, 0, 0, 0));
+      env.planted_pages.push_back(p);
+      meta_pages.push_back(p);
+    end
+
+    // one error at a time, the last record checked after each
+    apb.write(REG_ERR_CLEAR, 1);
+    low = 0;
+    high = 0;
+    for (int i = 0; i < 120 && !stop_requested; i++) begin
+      int kind = $urandom_range(7, 0);
+      int unsigned error_page = kind == 6 ? $urandom_range(2, 1) : $urandom_range(4, 3);
+      storm_error error = make_error(kind, $urandom_range(255, 0), meta_pages[$urandom_range(7, 0)], error_page,
+                                     kind == 6 ? 5 : 6);
+      host.submit(error.txn);
+      for (int j = $urandom_range(3, 0); j > 0; j--) host.submit(random_txn(5, 4, 50, 3, 64));
+      wait_txn(error.txn);
+      env.wait_host_idle();
+      env.wait_cycles(4);
+      low++;
+      high += error.cause == CAUSE_META ? 2 : 1;
+      expect_last_error(error.cause, error.id, error.addr, $sformatf("error %0d alone, %s", i, error.txn.describe()));
+    end
+    apb.read(REG_ERR_COUNT, count);
+    if (count[15:0] < low || count[15:0] > high || count[31])
+      tb_error($sformatf("ERR_COUNT %h after %0d errors one at a time, expected %0d to %0d without overflow", count, low,
+                         low, high));
+
+    // storms: many IDs, tags reused as fast as the port allows
+    busy_knobs();
+    host.rready_percent = 90;
+    host.bready_percent = 90;
+    for (int round = 0; round < 12 && !stop_requested; round++) begin
+      storm_error errors[$];
+      storm_error first;
+      apb.write(REG_ERR_CLEAR, 1);
+      first = make_error(round % 2, $urandom_range(255, 0), 0, 0, 0);
+      host.submit(first.txn);
+      wait_txn(first.txn);
+      env.wait_cycles(4);
+      errors.push_back(first);
+      low = 1;
+      high = 1;
+      for (int i = 0; i < 150 && !stop_requested; i++) begin
+        int kind = round % 3 == 0 ? 4 + $urandom_range(3, 0) : $urandom_range(7, 0);
+        int unsigned error_page = kind == 6 ? $urandom_range(2, 1) : $urandom_range(4, 3);
+        storm_error error = make_error(kind, $urandom_range(255, 0), meta_pages[$urandom_range(7, 0)], error_page,
+                                       kind == 6 ? 5 : 6);
+        while (host.pending >= 100 && !stop_requested) @(posedge env.host_vif.clk);
+        host.submit(error.txn);
+        errors.push_back(error);
+        low++;
+        high += error.cause == CAUSE_META ? 2 : 1;
+        if (percent_roll() < 40) host.submit(random_txn(5, 4, 50, 0, 256));
+      end
+      env.wait_host_idle();
+      env.wait_cycles(10);
+      expect_record(0, first.cause, first.id, first.addr, $sformatf("storm %0d, first record", round));
+      match_record(1, errors, $sformatf("storm %0d", round));
+      foreach (errors[i]) check_txn_resp(errors[i].txn, errors[i].cause == CAUSE_RANGE ? RESP_DECERR : RESP_SLVERR,
+                                         $sformatf("storm %0d", round));
+      apb.read(REG_ERR_COUNT, count);
+      if (count[15:0] < low || count[15:0] > high || count[31])
+        tb_error($sformatf("storm %0d: ERR_COUNT %h after %0d errors, expected %0d to %0d without overflow", round, count,
+                           low, low, high));
+
+      // a quiet error after the storm is the last record exactly
+      first = make_error(2 + round % 2, $urandom_range(255, 0), 0, 0, 0);
+      host.submit(first.txn);
+      wait_txn(first.txn);
+      env.wait_cycles(4);
+      expect_last_error(first.cause, first.id, first.addr, $sformatf("storm %0d, quiet error after it", round));
+    end
+    quiet_knobs();
+    mem.clear_errors();
+    for (int p = 1; p <= 8; p++) read_now(line_addr(p, 0), 63);
+    ownership_check("end of test");
+  endtask
+
+  // intake while a request is parked
+
+  // Page 3000 is a zero page whose fill writes are answered only after 4,000 cycles, so the write that started the
+  // fill and a second write to the page stay parked while random hot traffic runs over 1,024 cached pages.
+  task automatic parked_throughput();
+    int unsigned pages = 1024;
+    longint unsigned zero_page = 3000;
+    longint start_cycle;
+    longint start_beats;
+    longint end_cycle;
+    real rate;
+    host_txn parked[2];
+    bit measuring = 1;
+    layout.place(4096, pages + 64);
+    env.start();
+    quiet_knobs();
+    env.watchdog_cycles = 30000;
+    materialize(0, pages, 128);
+    for (int i = 0; i < 3000 && !stop_requested; i++) begin
+      while (host.pending >= 160 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(random_txn(0, pages, 50, 0, 64));
+    end
+
+    mem.long_burst_extra = 4000;
+    parked[0] = make_write(line_addr(zero_page, 7), 0, BURST_INCR, 200);
+    parked[1] = make_write(line_addr(zero_page, 9), 0, BURST_INCR, 201);
+    host.submit(parked[0]);
+    host.submit(parked[1]);
+    while (!parked[1].accepted && !stop_requested) begin
+      while (host.pending >= 160 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(random_txn(0, pages, 50, 0, 64));
+    end
+    start_cycle = parked[1].accept_cycle + 300;
+    end_cycle = start_cycle + 3200;
+    fork
+      while (cycle < end_cycle + 200 && !stop_requested) begin
+        while (host.pending >= 160 && !stop_requested) @(posedge env.host_vif.clk);
+        host.submit(random_txn(0, pages, 50, 0, 64));
+      end
+    join_none
+    while (cycle < start_cycle && !stop_requested) @(posedge env.host_vif.clk);
+    start_beats = host.r_beats + host.w_beats;
+    while (cycle < end_cycle && !stop_requested) @(posedge env.host_vif.clk);
+    rate = real'(host.r_beats + host.w_beats - start_beats) / real'(cycle - start_cycle);
+    if (parked[0].done || parked[1].done) tb_error("the parked writes completed before the measurement ended");
+    print_figure("hot random 64 B with a write parked on a fill", 100.0 * rate, 90.0, 0, "%");
+    env.wait_host_idle();
+    mem.long_burst_extra = 0;
+    check_txn_resp(parked[0], RESP_OKAY, "parked write");
+    check_txn_resp(parked[1], RESP_OKAY, "parked write");
+    read_now(line_addr(zero_page, 0), 15);
+    ownership_check("end of test");
+  endtask
+
+  // allocator refills
+
+  // Fills whose frame writes fail give their frames back. FLUSH spills them to the DRAM stack, and a burst of fills
+  // from many IDs then refills from it while pages that are already hot carry traffic.
+  task automatic refill_frames();
+    bit [31:0] pool[4];
+    layout.place(1024, 48);
+    layout.frame_reserve = 2;
+    env.start();
+    materialize(1, 6);
+    for (int round = 0; round < 4 && !stop_requested; round++) begin
+      abort_fills(100 + 20 * round, 12);
+      ownership_check($sformatf("round %0d, after the aborted fills", round));
+      read_pool(0, pool);
+      if (pool[1] == 0) tb_error($sformatf("round %0d: no frame pointer reached the DRAM stack", round));
+      for (int i = 0; i < 16; i++) begin
+        host.submit(make_write(line_addr(300 + 20 * round + i, i), 0, BURST_INCR, 40 + i));
+        if (i % 3 == 0) host.submit(make_read(line_addr(1 + i % 6, i), 0, BURST_INCR, 60 + i));
+      end
+      env.wait_host_idle();
+      ownership_check($sformatf("round %0d, after the refilling fills", round));
+      for (int i = 0; i < 16; i++) read_now(line_addr(300 + 20 * round + i, 0), 15, BURST_INCR, 5);
+      for (int i = 0; i < 16; i++) host.submit(make_write(line_addr(300 + 20 * round + i, 1), 0, BURST_INCR, 6));
+      env.wait_host_idle();
+      if (round == 1) begin
+        busy_knobs();
+        random_traffic(200, 300, 32, 50, 7);
+        quiet_knobs();
+      end
+    end
+    ownership_check("end of test");
+  endtask
+
+  // hot write latency with writes queued
+
+  // Groups of writes to hot lines, back to back, each group after the port has drained. The added latency of every
+  // write from acceptance to B is the hot-hit figure of the requirements. Single-beat and burst groups are kept
+  // apart, and the first memory W beat of every single-beat write is timed from its acceptance.
+  task automatic write_queue_latency();
+    longint worst[2] = '{0, 0};
+    longint sum[2] = '{0, 0};
+    int unsigned samples[2] = '{0, 0};
+    longint first_w[$];
+    longint w_worst = 0;
+    longint w_sum = 0;
+    int unsigned w_samples = 0;
+    int unsigned reported = 0;
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    materialize(1, 8);
+    for (int i = 0; i < 32; i++) read_now(line_addr(1 + i % 8, i));
+    for (int group = 0; group < 64 && !stop_requested; group++) begin
+      int unsigned size = 2 + group % 7;
+      bit bursts = group % 3 == 2;
+      host_txn txns[$];
+      first_w.delete();
+      fork
+        begin
+          bit in_burst = 0;
+          while (first_w.size() < size && !stop_requested) begin
+            @(posedge env.host_vif.clk);
+            if (mem.vif.wvalid && mem.vif.wready) begin
+              if (!in_burst) first_w.push_back(cycle);
+              in_burst = !mem.vif.wlast;
+            end
+          end
+        end
+      join_none
+      // distinct lines, so no write waits on another
+      for (int i = 0; i < size; i++) begin
+        host_txn txn = make_write(line_addr(1 + i, 4 * $urandom_range(14, 0)), bursts ? $urandom_range(3, 1) : 0,
+                                  BURST_INCR, i);
+        host.submit(txn);
+        txns.push_back(txn);
+      end
+      env.wait_host_idle();
+      env.wait_cycles(group % 4 + 4);
+      disable fork;
+      foreach (txns[i]) begin
+        longint added = txns[i].done_cycle - txns[i].accept_cycle - DRAM_LATENCY;
+        if (added > worst[bursts]) worst[bursts] = added;
+        sum[bursts] += added;
+        samples[bursts]++;
+        if ((added > 6 + txns[i].len + 1 || (!bursts && added > 7)) && reported++ < 10)
+          tb_note($sformatf("group %0d write %0d of %0d (len %0d): accepted %0d, B %0d, %0d cycles added", group, i,
+                            size, txns[i].len, txns[i].accept_cycle, txns[i].done_cycle, added));
+        if (!bursts && i < first_w.size()) begin
+          longint delay = first_w[i] - txns[i].accept_cycle;
+          if (delay > w_worst) w_worst = delay;
+          w_sum += delay;
+          w_samples++;
+        end
+      end
+    end
+    if (samples[0] == 0 || samples[1] == 0 || w_samples == 0) tb_error("no latency samples");
+    else begin
+      print_figure("hot write hit added latency, queued, worst", real'(worst[0]), 6.0, 1, "cycles");
+      print_figure("hot write hit added latency, queued, mean", real'(sum[0]) / samples[0], 6.0, 1, "cycles");
+      $display("MEASURE %-44s %8.2f cycles (reported only)", "hot write burst added latency, queued, worst",
+               real'(worst[1]));
+      $display("MEASURE %-44s %8.2f cycles (reported only)", "queued write, acceptance to memory W, worst",
+               real'(w_worst));
+      $display("MEASURE %-44s %8.2f cycles (reported only)", "queued write, acceptance to memory W, mean",
+               real'(w_sum) / w_samples);
+    end
+    ownership_check("end of test");
+  endtask
