@@ -275,9 +275,10 @@ class bic_test;
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
       default: begin
-        bit found;
-        run_mig(name, found);
-        if (!found) tb_error($sformatf("unknown test %s", name));
+        bit known;
+        run_cold(name, known);
+        if (!known) run_mig(name, known);
+        if (!known) tb_error($sformatf("unknown test %s", name));
       end
     endcase
     ownership_after(name);
@@ -2277,5 +2278,6 @@ class bic_test;
     env.flush_and_check();
   endtask
 
+  `include "bic_tests_cold.svh"
   `include "bic_tests_mig.svh"
 endclass
