@@ -247,8 +247,8 @@ class host_agent;
     if (!txn.rejected) write_beats_accepted += txn.len + 1;
     limit_check(writes_accepted > TAGS + RELEASED_EARLY, $sformatf("%0d writes accepted and unanswered",
                                                                    writes_accepted));
-    limit_check(write_beats_accepted > BUFFER_BEATS + released_beats(1),
-                $sformatf("%0d write beats accepted and unanswered", write_beats_accepted));
+    // Write buffer space is not bounded here. The specification does not say when it is released, and a block may
+    // free it once the data has gone to memory, long before B.
   endfunction
 
   function automatic void accept_read(host_txn txn);
