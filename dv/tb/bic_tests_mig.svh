@@ -8,6 +8,18 @@
       "parked_throughput": parked_throughput();
       "refill_frames": refill_frames();
       "write_queue_latency": write_queue_latency();
+      "refill_many_pools": refill_many_pools();
+      "demote_corpus": demote_corpus();
+      "demote_write_mid": demote_write_mid();
+      "demote_evict_pressure": demote_evict_pressure();
+      "demote_ext_full": demote_ext_full();
+      "demote_incompressible": demote_incompressible();
+      "demote_zero_pages": demote_zero_pages();
+      "demote_small_hot": demote_small_hot();
+      "demote_one_mb": demote_one_mb();
+      "demote_limits": demote_limits();
+      "demote_cap": demote_cap();
+      "policy_promote": policy_promote();
       default: found = 0;
     endcase
   endtask
@@ -654,5 +666,467 @@
       $display("MEASURE %-44s %8.2f cycles (reported only)", "queued write, acceptance to memory W, mean",
                real'(w_sum) / w_samples);
     end
+    ownership_check("end of test");
+  endtask
+
+  // demotion and policy
+
+  localparam int STAT_DEMOTE_ABORTED = 12;
+  localparam bit [27:0] WATERMARK_MAX = 28'hfff_ffff;
+
+  longint unsigned demote_pages[$];
+  int demote_kind[longint unsigned];
+  int demote_lz4_class[longint unsigned];
+
+  // pages written through the host port hold the demotion candidates, with the epoch counter stopped so every
+  // count stays where the writes left it
+  task automatic demote_start(int unsigned host_pages, int unsigned frames, int unsigned extents = 24);
+    layout.place(host_pages, frames, extents);
+    layout.epoch_len = 0;
+    layout.demote_threshold = 63;
+    layout.promote_threshold = 63;
+    layout.frame_low_wm = 0;
+    layout.frame_high_wm = 0;
+    layout.ext_low_wm = 0;
+    env.strict_tier = 0;
+    env.start();
+    demote_pages.delete();
+    demote_kind.delete();
+    demote_lz4_class.delete();
+  endtask
+
+  task automatic write_corpus_page(longint unsigned page, int kind, int unsigned seed);
+    demote_lz4_class[page] = cold_pack_corpus(kind, seed);
+    env.write_image(page, page % 16);
+    demote_pages.push_back(page);
+    demote_kind[page] = kind;
+  endtask
+
+  // every corpus class, a few pages each
+  task automatic write_corpora(longint unsigned page_low, int unsigned per_kind, int unsigned seed);
+    longint unsigned page = page_low;
+    for (int n = 0; n < per_kind; n++)
+      for (int kind = CORPUS_ZERO; kind <= CORPUS_RANDOM; kind++) write_corpus_page(page++, kind, seed + 16 * n + kind);
+  endtask
+
+  // Free frames stay below both watermarks, so the scanner demotes every page at or below the threshold.
+  task automatic demotion_on(int unsigned threshold = 63);
+    apb.write(REG_THRESH, {18'd0, 6'(threshold), 2'd0, 6'(layout.promote_threshold)});
+    apb.write(REG_FRAME_HIGH_WM, WATERMARK_MAX);
+    apb.write(REG_FRAME_LOW_WM, WATERMARK_MAX);
+  endtask
+
+  task automatic demotion_off();
+    apb.write(REG_FRAME_LOW_WM, 0);
+    apb.write(REG_FRAME_HIGH_WM, 0);
+  endtask
+
+  // waits until the demotion counter has stopped moving for a while, and returns how far it moved
+  task automatic demotion_settle(longint unsigned count_base, output longint unsigned moved,
+                                 input int unsigned limit = 400000);
+    longint unsigned value;
+    longint unsigned last;
+    int unsigned quiet = 0;
+    read_stat(STAT_DEMOTE, last);
+    for (int unsigned waited = 0; waited < limit && quiet < 6 && !stop_requested; waited += 1000) begin
+      env.wait_cycles(1000);
+      read_stat(STAT_DEMOTE, value);
+      quiet = value == last ? quiet + 1 : 0;
+      last = value;
+    end
+    moved = last - count_base;
+    if (quiet < 6) tb_error($sformatf("demotions still running after %0d cycles", limit));
+  endtask
+
+  task automatic read_every_line(longint unsigned pages[$], int unsigned window = 48);
+    foreach (pages[i])
+      for (int line = 0; line < 64; line += 16) begin
+        while (host.pending >= window && !stop_requested) @(posedge env.host_vif.clk);
+        host.submit(make_read(line_addr(pages[i], line), 15, BURST_INCR, i % 8));
+      end
+    env.wait_host_idle();
+  endtask
+
+  // tiers after FLUSH: all-zero pages are zero pages, random pages stay hot and are marked incompressible, and a
+  // page that liblz4 fits in 2 KB must have gone cold
+  task automatic expect_demoted_tiers(string what);
+    foreach (demote_pages[i]) begin
+      longint unsigned page = demote_pages[i];
+      bit [127:0] entry = dram_entry(page);
+      int kind = demote_kind[page];
+      if (kind == CORPUS_ZERO && entry[1:0] != 0)
+        tb_error($sformatf("%s: all-zero page %0d is in tier %0d, not a zero page", what, page, entry[1:0]));
+      if (kind == CORPUS_RANDOM && (entry[1:0] != 1 || entry[3:2] != 1))
+        tb_error($sformatf("%s: random page %0d has tier %0d and MIG %0d, expected hot and incompressible", what, page,
+                           entry[1:0], entry[3:2]));
+      if (kind != CORPUS_ZERO && kind != CORPUS_RANDOM && demote_lz4_class[page] >= 0 && demote_lz4_class[page] <= 3 &&
+          entry[1:0] != 2)
+        tb_error($sformatf("%s: page %0d of corpus %0d (%0d bytes with liblz4) is in tier %0d, not cold", what, page,
+                           kind, CLASS_BYTES[demote_lz4_class[page]], entry[1:0]));
+    end
+  endtask
+
+  function automatic int unsigned count_tier(int unsigned tier);
+    int unsigned count = 0;
+    foreach (demote_pages[i]) if (entry_tier(demote_pages[i]) == tier) count++;
+    return count;
+  endfunction
+
+  // one write to a line of every page, then every line read back
+  task automatic write_back_hot(string what);
+    host_txn txns[$];
+    foreach (demote_pages[i]) begin
+      host_txn txn = make_write(line_addr(demote_pages[i], $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1);
+      while (host.pending >= 16 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(txn);
+      txns.push_back(txn);
+    end
+    env.wait_host_idle();
+    foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, what);
+    read_every_line(demote_pages);
+  endtask
+
+  task automatic expect_all_hot(string what);
+    foreach (demote_pages[i]) begin
+      bit [127:0] entry = dram_entry(demote_pages[i]);
+      if (entry[1:0] != 1 || entry[3:2] != 0)
+        tb_error($sformatf("%s: page %0d has tier %0d and MIG %0d after a write, expected hot", what, demote_pages[i],
+                           entry[1:0], entry[3:2]));
+    end
+  endtask
+
+  // demote, read, FLUSH and check, write back to hot, FLUSH and check
+  task automatic demote_cycle(string what, bit expect_tiers = 1);
+    longint unsigned count_base;
+    longint unsigned moved;
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    tb_note($sformatf("%s: %0d demotions committed", what, moved));
+    if (moved == 0) tb_error($sformatf("%s: no demotion was committed", what));
+    read_every_line(demote_pages);
+    ownership_check({what, ", demoted"});
+    if (expect_tiers) expect_demoted_tiers(what);
+    tb_note($sformatf("%s: %0d zero, %0d hot and %0d cold pages", what, count_tier(0), count_tier(1), count_tier(2)));
+    write_back_hot({what, ", written back"});
+    ownership_check({what, ", written back"});
+    expect_all_hot(what);
+  endtask
+
+  task automatic demote_corpus();
+    demote_start(1024, 96, 24);
+    write_corpora(100, 3, 300);
+    demote_cycle("first pass");
+    demote_cycle("second pass");
+  endtask
+
+  // host writes land at random delays while pages are being demoted
+  task automatic demote_write_mid();
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint unsigned aborted;
+    demote_start(1024, 96, 24);
+    write_corpora(100, 4, 400);
+    read_stat(STAT_DEMOTE, count_base);
+    read_stat(STAT_DEMOTE_ABORTED, aborted);
+    busy_knobs();
+    demotion_on();
+    for (int i = 0; i < 600 && !stop_requested; i++) begin
+      longint unsigned page = demote_pages[$urandom_range(demote_pages.size() - 1, 0)];
+      while (host.pending >= 8 && !stop_requested) @(posedge env.host_vif.clk);
+      if (percent_roll() < 70)
+        host.submit(make_write(line_addr(page, $urandom_range(63, 0)), $urandom_range(1, 0), BURST_INCR,
+                               $urandom_range(7, 0), 1));
+      else host.submit(make_read(line_addr(page, $urandom_range(48, 0)), 15, BURST_INCR, $urandom_range(7, 0)));
+      env.wait_cycles($urandom_range(120, 0));
+    end
+    env.wait_host_idle();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    read_stat(STAT_DEMOTE_ABORTED, count_base);
+    tb_note($sformatf("%0d demotions committed, %0d abandoned by a write", moved, count_base - aborted));
+    quiet_knobs();
+    read_every_line(demote_pages);
+    ownership_check("after writes during demotion");
+    write_back_hot("written back");
+    ownership_check("written back");
+  endtask
+
+  // Pages 512 apart share a metadata set, so traffic to them evicts entries while their demotions hold pins.
+  task automatic demote_evict_pressure();
+    longint unsigned count_base;
+    longint unsigned moved;
+    demote_start(8192, 64, 24);
+    for (int k = 0; k < 16; k++) write_corpus_page(7 + 512 * k, k % 5 + 1, 500 + k);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    busy_knobs();
+    for (int i = 0; i < 800 && !stop_requested; i++) begin
+      longint unsigned page = 7 + 512 * $urandom_range(15, 0);
+      while (host.pending >= 24 && !stop_requested) @(posedge env.host_vif.clk);
+      if (percent_roll() < 30) host.submit(make_write(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR,
+                                                      $urandom_range(15, 0), 1));
+      else host.submit(make_read(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, $urandom_range(15, 0)));
+      if (i % 50 == 0) env.wait_cycles(300);
+    end
+    env.wait_host_idle();
+    quiet_knobs();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    tb_note($sformatf("%0d demotions committed in one metadata set", moved));
+    if (moved == 0) tb_error("no demotion was committed in one metadata set");
+    read_every_line(demote_pages);
+    ownership_check("one metadata set");
+    write_back_hot("one metadata set, written back");
+    ownership_check("one metadata set, written back");
+  endtask
+
+  // One 3 KB extent and two of every other class, so most demotions find no room. With EXT_LOW_WM at 1 no demotion
+  // starts at all, and at 0 they run until the pools are dry and the rest must stay hot without a hang.
+  task automatic demote_ext_full();
+    longint unsigned count_base;
+    longint unsigned moved;
+    bit [31:0] pool[4];
+    layout.place(1024, 64, 24);
+    for (int c = 1; c < POOLS; c++) layout.pool_count[c] = c == 5 ? 1 : 2;
+    layout.epoch_len = 0;
+    layout.demote_threshold = 63;
+    layout.promote_threshold = 63;
+    layout.ext_low_wm = 1;
+    env.strict_tier = 0;
+    env.start();
+    demote_pages.delete();
+    demote_kind.delete();
+    demote_lz4_class.delete();
+    write_corpora(100, 4, 600);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    env.wait_cycles(20000);
+    demotion_settle(count_base, moved);
+    if (moved != 0) tb_error($sformatf("%0d demotions with one 3 KB extent free and EXT_LOW_WM 1", moved));
+    apb.write(REG_EXT_LOW_WM, 0);
+    demotion_settle(count_base, moved);
+    demotion_off();
+    tb_note($sformatf("%0d demotions with 11 extents in all", moved));
+    if (moved == 0) tb_error("no demotion with EXT_LOW_WM 0");
+    for (int c = 1; c < POOLS; c++) read_pool(c, pool);
+    read_every_line(demote_pages);
+    ownership_check("compressed tier full");
+    write_back_hot("compressed tier full, written back");
+    ownership_check("compressed tier full, written back");
+  endtask
+
+  // random pages stay hot and are marked incompressible, and a write clears the mark
+  task automatic demote_incompressible();
+    longint unsigned count_base;
+    longint unsigned moved;
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 12; i++) write_corpus_page(40 + i, CORPUS_RANDOM, 700 + i);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    if (moved != 0) tb_error($sformatf("%0d random pages were demoted", moved));
+    ownership_check("random pages");
+    expect_demoted_tiers("random pages");
+    write_back_hot("random pages, written");
+    ownership_check("random pages, written");
+    expect_all_hot("random pages");
+  endtask
+
+  // all-zero pages become zero pages and give their frames back
+  task automatic demote_zero_pages();
+    longint unsigned count_base;
+    longint unsigned moved;
+    bit [31:0] free_before;
+    bit [31:0] free_after;
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 12; i++) write_corpus_page(40 + i, CORPUS_ZERO, 800 + i);
+    write_corpus_page(60, CORPUS_TEXT, 800);
+    apb.read(REG_FREE_COUNT, free_before);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    ownership_check("zero pages");
+    expect_demoted_tiers("zero pages");
+    apb.read(REG_FREE_COUNT, free_after);
+    if (free_after != free_before + 13)
+      tb_error($sformatf("free frames %0d after demoting 12 zero pages and a text page, expected %0d", free_after,
+                         free_before + 13));
+    for (int i = 0; i < 12; i++) read_now(line_addr(40 + i, 0), 63);
+    write_back_hot("zero pages, written");
+    ownership_check("zero pages, written");
+  endtask
+
+  // a hot tier of 16 frames with a reserve of 2, and zero-page fills that need the frames demotion frees
+  task automatic demote_small_hot();
+    longint unsigned count_base;
+    longint unsigned moved;
+    host_txn txns[$];
+    layout.frame_reserve = 2;
+    demote_start(1024, 16, 24);
+    for (int i = 0; i < 12; i++) write_corpus_page(30 + i, i % 4 + 1, 900 + i);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    for (int i = 0; i < 8; i++) begin
+      txns.push_back(make_write(line_addr(200 + i, i), 0, BURST_INCR, i));
+      host.submit(txns[i]);
+      env.wait_host_idle();
+    end
+    demotion_settle(count_base, moved);
+    demotion_off();
+    tb_note($sformatf("16 frames: %0d demotions", moved));
+    read_every_line(demote_pages);
+    for (int i = 0; i < 8; i++) read_now(line_addr(200 + i, 0), 15);
+    ownership_check("16 frames");
+    write_back_hot("16 frames, written back");
+    ownership_check("16 frames, written back");
+  endtask
+
+  // host space and DRAM of 1 MB, 256 pages each
+  task automatic demote_one_mb();
+    demote_start(256, 16, 8);
+    if (layout.dram_pages != 256) tb_error($sformatf("testbench: layout needs %0d DRAM pages", layout.dram_pages));
+    write_corpora(200, 2, 1000);
+    demote_cycle("1 MB", 0);
+  endtask
+
+  // Watermarks and thresholds at both ends of their range: nothing is demoted with the low watermark at 0, with
+  // EXT_LOW_WM at its maximum or with a threshold of 0 while every count is 1, and everything at the maximum demotes.
+  task automatic demote_limits();
+    longint unsigned count_base;
+    longint unsigned moved;
+    demote_start(1024, 64, 24);
+    write_corpora(100, 2, 1100);
+    read_stat(STAT_DEMOTE, count_base);
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd63});
+    apb.write(REG_FRAME_HIGH_WM, WATERMARK_MAX);
+    env.wait_cycles(20000);
+    demotion_settle(count_base, moved);
+    if (moved != 0) tb_error($sformatf("%0d demotions with FRAME_LOW_WM 0", moved));
+    apb.write(REG_EXT_LOW_WM, WATERMARK_MAX);
+    apb.write(REG_FRAME_LOW_WM, WATERMARK_MAX);
+    env.wait_cycles(20000);
+    demotion_settle(count_base, moved);
+    if (moved != 0) tb_error($sformatf("%0d demotions with EXT_LOW_WM at its maximum", moved));
+    apb.write(REG_EXT_LOW_WM, 0);
+    apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd63});
+    env.wait_cycles(20000);
+    demotion_settle(count_base, moved);
+    if (moved != 0) tb_error($sformatf("%0d demotions with a threshold of 0 and every count at 1", moved));
+    ownership_check("limits, nothing demoted");
+    demote_cycle("limits at their maximum");
+  endtask
+
+  // A cap of zero starts no policy migration. A small cap slows demotions, and an unlimited one does not.
+  task automatic demote_cap();
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint start_cycle;
+    longint slow_cycles;
+    demote_start(1024, 96, 24);
+    write_corpora(100, 2, 1200);
+    apb.write(REG_CAP, 0);
+    apb.write(REG_CAP_INTERVAL, 16);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    env.wait_cycles(20000);
+    demotion_settle(count_base, moved);
+    if (moved != 0) tb_error($sformatf("%0d demotions with the cap at zero", moved));
+    for (int i = 0; i < 8; i++) read_now(line_addr(demote_pages[i], 0), 63);
+    apb.write(REG_CAP, 4);
+    apb.write(REG_CAP_INTERVAL, 64);
+    start_cycle = cycle;
+    demotion_settle(count_base, moved, 1200000);
+    slow_cycles = cycle - start_cycle;
+    demotion_off();
+    tb_note($sformatf("cap of 4 beats per 64 cycles: %0d demotions in %0d cycles", moved, slow_cycles));
+    if (moved == 0) tb_error("no demotion with a small cap");
+    read_every_line(demote_pages);
+    ownership_check("small cap");
+    write_back_hot("small cap, written back");
+    ownership_check("small cap, written back");
+    apb.write(REG_CAP, 32'h8000_0000);
+    demote_cycle("unlimited cap");
+  endtask
+
+  // Cold pages read past the promotion threshold are promoted while free frames are above the higher of the
+  // reserve and the low watermark, and stay cold when they are not.
+  task automatic policy_promote();
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint unsigned promotions;
+    longint unsigned cold[$];
+    bit [31:0] free;
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 12; i++) write_corpus_page(50 + i, i % 3 + 1, 1300 + i);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    ownership_check("policy, demoted");
+    foreach (demote_pages[i]) if (entry_tier(demote_pages[i]) == 2) cold.push_back(demote_pages[i]);
+    if (cold.size() < 6) begin
+      tb_error($sformatf("only %0d pages went cold", cold.size()));
+      return;
+    end
+
+    // the reserve above the free frames holds promotions back, then the low watermark does
+    apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd4});
+    apb.read(REG_FREE_COUNT, free);
+    read_stat(STAT_PROMOTE, promotions);
+    apb.write(REG_FRAME_RESERVE, free);
+    for (int n = 0; n < 8; n++) read_now(line_addr(cold[0], n), 0, BURST_INCR, 1);
+    apb.write(REG_FRAME_RESERVE, 0);
+    apb.write(REG_FRAME_LOW_WM, free);
+    for (int n = 0; n < 8; n++) read_now(line_addr(cold[1], n), 0, BURST_INCR, 1);
+    env.wait_cycles(5000);
+    read_stat(STAT_PROMOTE, count_base);
+    if (count_base != promotions) tb_error($sformatf("%0d promotions with free frames at the reserve or the low watermark",
+                                                 count_base - promotions));
+    apb.write(REG_FRAME_LOW_WM, 0);
+
+    // above both, the count crossing the threshold promotes
+    for (int i = 2; i < 6; i++) for (int n = 0; n < 6; n++) read_now(line_addr(cold[i], 2 * n), 0, BURST_INCR, 2);
+    env.wait_cycles(5000);
+    read_stat(STAT_PROMOTE, count_base);
+    tb_note($sformatf("%0d policy promotions", count_base - promotions));
+    ownership_check("policy, promoted");
+    for (int i = 2; i < 6; i++)
+      if (entry_tier(cold[i]) != 1) tb_error($sformatf("page %0d read 6 times with threshold 4 is in tier %0d", cold[i],
+                                                       entry_tier(cold[i])));
+    for (int i = 6; i < cold.size(); i++)
+      if (entry_tier(cold[i]) != 2) tb_error($sformatf("page %0d, never read, is in tier %0d", cold[i],
+                                                       entry_tier(cold[i])));
+    read_every_line(demote_pages);
+    ownership_check("end of test");
+  endtask
+
+  // Demotions take extents of every class and write-backs free them again. FLUSH puts the freed pointers on the DRAM
+  // stacks, and a second round of demotions together with zero-page fills then refills several pools at once.
+  task automatic refill_many_pools();
+    bit [31:0] pool[4];
+    int unsigned stacked = 0;
+    demote_start(1024, 128, 24);
+    write_corpora(100, 4, 1400);
+    demote_cycle("first round");
+    for (int c = 0; c < POOLS; c++) begin
+      read_pool(c, pool);
+      if (pool[1] != 0) stacked++;
+    end
+    if (stacked < 3) tb_error($sformatf("only %0d pools hold pointers on their DRAM stacks", stacked));
+    demotion_on();
+    for (int i = 0; i < 24; i++) host.submit(make_write(line_addr(400 + i, i), 0, BURST_INCR, 16 + i % 8));
+    env.wait_host_idle();
+    env.wait_cycles(30000);
+    demotion_off();
+    read_every_line(demote_pages);
+    for (int i = 0; i < 24; i++) read_now(line_addr(400 + i, 0), 15);
+    ownership_check("second round");
+    for (int c = 0; c < POOLS; c++) read_pool(c, pool);
+    write_back_hot("second round, written back");
     ownership_check("end of test");
   endtask
