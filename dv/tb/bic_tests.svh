@@ -277,9 +277,11 @@ class bic_test;
       default: begin
         bit known;
         run_cold(name, known);
+        if (!known) run_mig(name, known);
         if (!known) tb_error($sformatf("unknown test %s", name));
       end
     endcase
+    ownership_after(name);
     finished = 1;
   endtask
 
@@ -2277,4 +2279,5 @@ class bic_test;
   endtask
 
   `include "bic_tests_cold.svh"
+  `include "bic_tests_mig.svh"
 endclass
