@@ -81,9 +81,8 @@ Top-level tests
 Cold reads and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests run in the suite and are listed as known issues until the cold read path and
-promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (cause
-``META``).
+Every read in these tests is compared with the model, and every test ends with the DRAM
+image check.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +96,7 @@ promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (ca
        2 to 16, with R backpressure, memory reordering and interleaving; the count of cold
        reads (statistics counter 2)
      - B3
-   * - ``cold_hot_same_id``
+   * - ``cold_hot_same_id`` (two seeds)
      - a 16-beat cold read followed on one ID by hot, zero and cold reads, accepted back to
        back, answered in acceptance order; random same-ID mixes on one and two IDs
      - 
@@ -113,7 +112,7 @@ promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (ca
    * - ``cold_random`` (three seeds)
      - random reads of hot, zero and cold pages with writes to the hot and zero pages
      - 
-   * - ``cold_random_promote``
+   * - ``cold_random_promote`` (two seeds)
      - as ``cold_random``, with writes to cold pages as well
      - O1
    * - ``cold_promote_write``
@@ -160,7 +159,8 @@ Cold-read targets
 The first data of a 64-byte cold read is counted from the AR handshake to the first R beat,
 after an earlier read of the page has filled its metadata entry. Each corpus is measured at
 lines 0, 15, 16, 31, 47 and 63, and the worst figure is printed against the target of 160
-cycles.
+cycles. The 4-byte match block and the reads with the cap dropped to zero miss the target
+and are listed as known issues.
 
 .. list-table::
    :header-rows: 1
