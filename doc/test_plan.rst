@@ -137,7 +137,8 @@ image check.
      - L2
    * - ``cold_promote_read``
      - reads of the written line before and after a write to a cold page and of other
-       lines while the promotion copies, with the frame writes held back 300 cycles
+       lines while the promotion copies, with the frame writes held back 300 cycles: the
+       reads of other lines end before the write's B
      - 
    * - ``cold_promote_cap``
      - write-triggered promotions with reads beside them under a cap of zero, of one beat

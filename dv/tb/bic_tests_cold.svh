@@ -539,16 +539,24 @@
       host.submit(write);
       host.submit(same_line);
       for (int k = 1; k < 8; k++) begin
-        host_txn txn = make_read(line_addr(page, (line + 8 * k) % 64), k % 4, BURST_INCR, 3 + k % 3);
+        int unsigned start = (line + 8 * k) % 64;
+        host_txn txn;
+        if (start > 60) start = 60;
+        txn = make_read(line_addr(page, start), k % 4, BURST_INCR, 3 + k % 3);
         others.push_back(txn);
         host.submit(txn);
       end
       env.wait_host_idle();
       check_txn_resp(write, RESP_OKAY, "write during reads");
-      foreach (others[k])
+
+      // reads of other lines are served from the extent while the frame writes are held back, so they end first
+      foreach (others[k]) begin
+        int unsigned first = others[k].addr[11:6];
+        if (line >= first && line <= first + others[k].len) continue;
         if (others[k].done_cycle > write.done_cycle)
-          tb_note($sformatf("page %0d: read of line %0d ended at %0d, after the write's B at %0d", page,
-                            (line + 8 * (k + 1)) % 64, others[k].done_cycle, write.done_cycle));
+          tb_error($sformatf("page %0d: %s ended at %0d, after the write's B at %0d", page, others[k].describe(),
+                             others[k].done_cycle, write.done_cycle));
+      end
     end
     mem.slow.delete();
     mem.slow_extra = 0;
