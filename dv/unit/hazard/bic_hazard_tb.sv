@@ -1200,8 +1200,8 @@ module bic_hazard_tb;
   endtask
 
   // a write parked on a long zero-page fill while many later requests pass, then a read of
-  // its lines; intake stops only when the fillers reach half the sequence space
-  task automatic test_seq_wrap(int fillers, int delay);
+  // its lines; intake must keep going unless the fillers reach half the sequence space
+  task automatic test_seq_wrap(int fillers, int delay, bit stop);
     string name;
     int last;
     int age_limit;
@@ -1224,9 +1224,9 @@ module bic_hazard_tb;
     // the fill must outlast most of the fillers for the case to mean anything
     if (r_done_cyc[0] <= r_acc_cyc[(fillers<120)?fillers : 120])
       fail("write finished before the fillers passed it");
-    if (fillers < age_limit && r_acc_cyc[fillers] >= r_done_cyc[0])
+    if (!stop && r_acc_cyc[fillers] >= r_done_cyc[0])
       fail("intake stopped behind the parked write");
-    if (fillers > age_limit + 2 && r_acc_cyc[age_limit+2] <= r_done_cyc[0])
+    if (stop && (fillers <= age_limit + 2 || r_acc_cyc[age_limit+2] <= r_done_cyc[0]))
       fail("intake ran past half the sequence space");
     finish_test(name);
   endtask
@@ -1346,9 +1346,9 @@ module bic_hazard_tb;
     test_fill_error();
     test_cold_and_fatal();
     test_cold_reads();
-    test_seq_wrap(120, 300);
-    test_seq_wrap(1500, 2500);
-    test_seq_wrap(2300, 2500);
+    test_seq_wrap(120, 300, 1'b0);
+    test_seq_wrap(1500, 2500, 1'b0);
+    test_seq_wrap(2300, 2500, 1'b1);
     test_host_mem_errors();
     for (int seed = 1; seed <= 4; seed++) test_random(seed, 1500);
     test_reset_mid_traffic();
