@@ -323,9 +323,10 @@ A slot's traffic is host class when the slot is a zero-page fill or a write-trig
 promotion, when the pipeline has reported a host write on it, or when the bandwidth cap is
 zero. Otherwise it is migration class. The copy unit samples the per-slot class for each
 write it issues, and the compressor's frame reads follow the cap alone, because a host
-write ends a demotion. ``o_dec_urgent`` is raised while any promotion in its copy phase is
-host class, which lets the decoder rank promotion jobs with host jobs and fetch them in the
-host class.
+write ends a demotion. A promotion that a host write waits on is urgent: its decoder jobs
+carry the urgent flag, and ``o_dec_urgent`` is raised while it is in its copy phase, so
+the decoder ranks it with host jobs by age and fetches its blocks in the host class. A cap
+of zero alone does not make a promotion urgent, so host cold reads still go ahead of it.
 
 Errors and statistics
 ~~~~~~~~~~~~~~~~~~~~~

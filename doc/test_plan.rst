@@ -75,8 +75,12 @@ Top-level tests
      - ``reset_mid_traffic``, ``reset_first_cycle`` (three seeds)
    * - targets
      - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``
-   * - demotion race
-     - ``demote_write_race`` (passes without checking anything until demotion exists)
+   * - migrations
+     - ``demote_write_race`` (its metadata never reaches DRAM, so the scanner finds no page
+       to demote), ``mig_race`` (two seeds: 32 pages written back, demoted while the host
+       reads and writes them, then promoted by the policy and by writes; at least one
+       demotion, one abandoned demotion and one promotion, every line read back, ownership
+       after FLUSH)
 
 Cold reads and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -271,6 +271,7 @@ class bic_test;
       "stats_basic": stats_basic();
       "epoch_stamp": epoch_stamp();
       "fill_burst": fill_burst();
+      "mig_race": mig_race();
       "perf_latency": perf_latency();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
@@ -1525,6 +1526,48 @@ class bic_test;
     if (status[ST_INIT_CFG_ERR]) tb_error("INIT_CFG_ERR still set after a good INIT");
     write_now(line_addr(2, 0));
     read_now(line_addr(2, 0), 1);
+    env.flush_and_check();
+  endtask
+
+  // demotions and promotions of one footprint while the host reads and writes it
+  task automatic mig_race();
+    longint unsigned base[3];
+    longint unsigned count[3];
+    layout.place(1024, 64, 64);
+    layout.demote_threshold = 63;
+    layout.promote_threshold = 3;
+    layout.epoch_len = 400;
+    env.strict_tier = 0;
+    env.start();
+    busy_knobs();
+    materialize(1, 32);
+
+    // the scanner reads metadata from DRAM, so the new entries are written back first
+    env.flush_and_check();
+    read_stat(STAT_PROMOTE, base[0]);
+    read_stat(STAT_DEMOTE, base[1]);
+    read_stat(STAT_DEMOTE_ABORT, base[2]);
+
+    // demotions with writes racing them, then policy promotions of the cold pages read
+    apb.write(REG_FRAME_LOW_WM, 200);
+    apb.write(REG_FRAME_HIGH_WM, 200);
+    random_traffic(1500, 1, 32, 30, 3);
+    env.wait_cycles(5000);
+    random_traffic(1500, 1, 32, 30, 3);
+    apb.write(REG_FRAME_LOW_WM, 0);
+    apb.write(REG_FRAME_HIGH_WM, 0);
+    random_traffic(2000, 1, 32, 5, 3);
+    env.wait_cycles(5000);
+
+    read_stat(STAT_PROMOTE, count[0]);
+    read_stat(STAT_DEMOTE, count[1]);
+    read_stat(STAT_DEMOTE_ABORT, count[2]);
+    tb_note($sformatf("%0d demotions, %0d abandoned by a write, %0d promotions", count[1] - base[1],
+                      count[2] - base[2], count[0] - base[0]));
+    if (count[1] == base[1]) tb_error("no demotion was committed");
+    if (count[2] == base[2]) tb_error("no demotion was abandoned by a write");
+    if (count[0] == base[0]) tb_error("no promotion was committed");
+    for (int page = 1; page < 33; page++) read_now(line_addr(page, 0), 63);
     env.flush_and_check();
   endtask
 

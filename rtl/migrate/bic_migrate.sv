@@ -126,6 +126,7 @@ module bic_migrate
   mig_end_t   [     SLOTS-1:0]             slot_end;
   logic       [     SLOTS-1:0]             busy_nxt;
   logic       [     SLOTS-1:0]             host_cls;
+  logic       [     SLOTS-1:0]             urgent;
   logic       [     SLOTS-1:0]             claim_here;
   logic       [     SLOTS-1:0]             admit_here;
   logic       [     SLOTS-1:0]             release_req;
@@ -254,6 +255,7 @@ module bic_migrate
         .i_host_write      (i_host_write[s]),
         .o_phase           (phase[s]),
         .o_busy_nxt        (busy_nxt[s]),
+        .o_urgent          (urgent[s]),
         .o_host_cls        (host_cls[s]),
         .o_stat            (slot_stat[s]),
         .o_page            (page[s]),
@@ -262,7 +264,7 @@ module bic_migrate
 
 
     assign release_req[s] = (phase[s] == PH_RELEASE);
-    assign promo_copy[s]  = (phase[s] == PH_COPY) && (kind[s] != MIG_KIND_ZFILL) && host_cls[s];
+    assign promo_copy[s]  = (phase[s] == PH_COPY) && (kind[s] != MIG_KIND_ZFILL) && urgent[s];
     assign slot_idle[s]   = (phase[s] == PH_IDLE);
   end
 
@@ -345,7 +347,7 @@ module bic_migrate
     if (!i_rst_n) begin
       dec_urgent_r <= 1'b0;
     end else begin
-      dec_urgent_r <= (|promo_copy) || cap_zero_r;
+      dec_urgent_r <= |promo_copy;
     end
   end
 

@@ -62,6 +62,7 @@ module bic_migrate_slot
 
     output mig_phase_e              o_phase,
     output logic                    o_busy_nxt,
+    output logic                    o_urgent,
     output logic                    o_host_cls,
     output logic       [ STATS-1:0] o_stat,
     output logic       [PAGE_W-1:0] o_page,
@@ -493,13 +494,15 @@ module bic_migrate_slot
     end
   end
 
-  assign o_host_cls = i_cap_zero || host_kind(info_r.kind) || flag_r.waited;
+  // set while a host write waits on the slot, so the decoder ranks its jobs with host jobs
+  assign o_urgent = host_kind(info_r.kind) || flag_r.waited;
+  assign o_host_cls = o_urgent || i_cap_zero;
 
   assign o_promo.frame  = info_r.frame;
   assign o_promo.extent = info_r.extent;
   assign o_promo.len    = info_r.len;
   assign o_promo.block  = info_r.block;
-  assign o_promo.urgent = o_host_cls;
+  assign o_promo.urgent = o_urgent;
 
   assign o_enc.frame = ptr_addr(info_r.frame);
   assign o_enc.tag = ENC_TAG_W'(SLOT);
