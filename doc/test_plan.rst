@@ -21,6 +21,13 @@ BRESP errors on chosen ranges, and fails any burst that crosses 4 KB or reuses a
 outstanding ID. After each test the block is quiesced and flushed, and the model checks
 the DRAM image: metadata entries, frame contents and the ownership of every frame and
 extent by exactly one page or one free list.
+A second walk in the testbench repeats the ownership check from the registers and the DRAM
+image alone. It reads every metadata entry of the host space and, for every pool, the
+``STACK_DEPTH``, ``BUMP``, ``CACHED`` and ``FREE_COUNT`` registers and the valid entries of
+the stack. Every item must belong to exactly one page, one stack entry or the range from
+``BUMP`` to ``POOL_COUNT - 1``, ``CACHED`` must be zero, and ``FREE_COUNT`` must equal the
+items on the free list. It runs at the end of every test below and of the existing tests
+that take frames.
 
 Cold pages are written into DRAM by the testbench after INIT, because no demotion is
 needed to make them. Each 1 KB block of a page image is compressed with liblz4 at its
@@ -149,6 +156,131 @@ promotion are in ``bic_top``. Until then a cold page is answered with SLVERR (ca
        (SLVERR, cause ``DISABLED``), then INIT and cold traffic
      - 
 
+Review findings and targets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is checked
+     - Review findings
+   * - ``epoch_idle``
+     - A count built with the epoch counter stopped, then 255, 256, 257, 65,535 and 65,536
+       idle epochs of 8 cycles, the read placed half an epoch from a counter step. The
+       stamps before and after, read from DRAM after FLUSH, must be the idle time give or
+       take one epoch, and ``HOT`` must be the old count halved once per epoch passed
+       (modulo 65,536) plus one.
+     - 
+   * - ``hot_count_once`` (two seeds)
+     - With ``EPOCH_LEN`` 0, a lone write to a zero page gives ``HOT`` 1, and a fill write,
+       a write and a read of one line give 3. Pages then take 12, 30, 40 and 80 requests
+       mixing writes, same-line reads, WRAP reads and writes to a zero page, with the memory
+       B delayed 40 cycles so that many requests park and replay. ``HOT`` must be the count
+       of requests, saturated at 63.
+     - 
+   * - ``err_storm_ids`` (two seeds)
+     - Out-of-range and narrow requests, requests to pages with invalid entries and memory
+       errors on host reads and writes, from IDs 0 to 255 with good hot traffic between
+       them. One at a time, ``ERR_LAST_*`` must name the failed request (cause, ID, AxADDR
+       for a rejection and the first line of the range otherwise). In storms of 150 with
+       tags reused, the first record must be the lone rejection that opened the storm, the
+       last must be the cause, ID and address of one failed request or of an entry fill, and
+       ``ERR_COUNT`` must lie between the number of failed requests and that number plus one
+       fill record per invalid-entry access, without ``OVERFLOW``.
+     - 
+   * - ``parked_throughput``
+     - Two writes park on a zero-page fill whose write B the DRAM model holds for 4,000
+       cycles, while random 64-byte hot reads and writes run over 1,024 cached pages. The
+       port throughput over 3,200 cycles of the park is printed and must reach 90%.
+     - B5
+   * - ``write_queue_latency``
+     - Groups of two to eight hot writes to distinct lines, back to back. The worst and mean
+       added latency from acceptance to B of single-beat writes must be at most 6 cycles.
+       The added latency of 2- to 4-beat bursts and the delay from acceptance to the first
+       memory W beat are printed only.
+     - 
+   * - ``refill_frames`` (two seeds)
+     - Fills whose frame writes fail return their frames, FLUSH spills them to the frame
+       stack, and 16 fills from 16 IDs then refill from it beside hot reads, four rounds,
+       with the ownership check after every FLUSH.
+     - O3
+   * - ``refill_many_pools``
+     - Demotion of four pages of every corpus and a write to each, so extents of several
+       classes are freed and spilled by FLUSH. A second round of demotions with 24
+       zero-page fills beside it then refills the frame stack and several extent stacks at
+       once. Ownership after every FLUSH.
+     - O3
+
+``parked_throughput`` and ``write_queue_latency`` print ``MEASURE`` lines. A figure below
+its target fails the test.
+
+Demotion and policy
+~~~~~~~~~~~~~~~~~~~
+
+Pages are written through the host port with the corpus images, and ``EPOCH_LEN`` is 0 so
+every count stays where the writes left it. Demotion is started by setting both frame
+watermarks to their maximum and the demotion threshold to 63, and the test waits for the
+first demotion and then until the demotion counter (statistics counter 11) has not moved
+for 6,000 cycles. Except in the first pass of ``demote_corpus``, every entry is flushed to
+DRAM before the watermarks are set. Because the timing of migrations is free, the model takes the
+tier of every page from the DRAM image after each FLUSH, and its frame count follows. After demotion, all-zero pages must be zero pages,
+random pages must stay hot with ``MIG`` 1, and pages that liblz4 fits in 2 KB must be cold.
+A later write must leave every page hot with ``MIG`` 0. Every test reads every line back
+against the model and ends with the ownership check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is checked
+     - Review findings
+   * - ``demote_corpus``
+     - three pages of every corpus, demoted with their entries still dirty in the cache,
+       then written back to hot, then demoted and written back again
+     - 
+   * - ``demote_write_mid``
+     - writes and reads at random delays of up to 120 cycles to 24 pages while they are
+       demoted, with busy memory and host timing; abandoned demotions are counted
+     - O1, O3, S1
+   * - ``demote_evict_pressure``
+     - 16 pages 512 apart, so they share a metadata set, demoted while reads and writes to
+       them evict entries
+     - L3
+   * - ``demote_ext_full``
+     - one 3 KB extent and two of every other class: no demotion with ``EXT_LOW_WM`` 1, and
+       with 0 the demotions that fit, the rest staying hot without a hang
+     - L1
+   * - ``demote_incompressible``
+     - random pages are not demoted and are marked ``MIG`` 1, and a write clears the mark
+     - 
+   * - ``demote_zero_pages``
+     - all-zero pages become zero pages and return their frames (``FREE_COUNT`` up by one
+       per page demoted)
+     - 
+   * - ``demote_small_hot``
+     - a hot tier of 16 frames with a reserve of 2, with zero-page fills that need the
+       frames demotion frees
+     - L1
+   * - ``demote_one_mb``
+     - host space and DRAM of 256 pages each
+     - 
+   * - ``demote_limits``
+     - no demotion with ``FRAME_LOW_WM`` 0, with ``EXT_LOW_WM`` at its maximum, or with a
+       threshold of 0 while every count is 1; every page eligible with all at the maximum
+     - 
+   * - ``demote_cap``
+     - no demotion with the cap at zero, demotions under 4 beats per 64 cycles, then an
+       unlimited cap
+     - L3
+   * - ``policy_promote``
+     - with a promotion threshold of 4, cold pages read 8 times stay cold while free frames
+       are at ``FRAME_RESERVE`` or at ``FRAME_LOW_WM``, and pages read 6 times are promoted
+       once free frames are above both
+     - L1
+
 Cold-read targets
 ~~~~~~~~~~~~~~~~~
 
@@ -228,6 +360,3 @@ specification, and each becomes a top-level test when its part is connected.
    * - capped promotions and host cold reads (case 4)
      - cap one beat per 1,000 cycles with a policy promotion running, then a host cold
        read of another page: first data within the cold-read target
-   * - demotion of every corpus class and back, a write at each demotion phase, eviction
-       pressure on pinned entries, the compressed tier full with demotions pending
-     - data and ownership checks after FLUSH

@@ -95,6 +95,16 @@ void bm_load_cold(uint64_t page, int cls, uint32_t loc) {
     model.preloaded[cls + 1][(loc - p->base) / pool_units[cls + 1]] = 1;
 }
 
+/* the tier that the DRAM image shows after FLUSH, for a page that the block moved on its own */
+void bm_sync_tier(uint64_t page, int tier) {
+  if (page >= model.host_pages || tier < TIER_ZERO || tier > TIER_COLD) return;
+  if (model.tier[page] == TIER_HOT) model.hot_pages--;
+  if (model.tier[page] == TIER_COLD) model.cold_pages--;
+  model.tier[page] = (uint8_t)tier;
+  if (tier == TIER_HOT) model.hot_pages++;
+  if (tier == TIER_COLD) model.cold_pages++;
+}
+
 int bm_page_tier(uint64_t page) { return page < model.host_pages ? model.tier[page] : -1; }
 int bm_page_corrupt(uint64_t page) { return page < model.host_pages ? model.corrupt[page] : 0; }
 

@@ -182,6 +182,13 @@
     if (stop_requested) return;
     ownership_walk(what, errors);
     tb_note($sformatf("%s: ownership walk after FLUSH, %0d errors", what, errors));
+
+    // pages that the block demoted or promoted on its own take their tier from DRAM
+    if (!env.strict_tier)
+      for (longint unsigned page = 0; page < layout.host_pages; page++) begin
+        int unsigned tier = entry_tier(page);
+        if (tier <= 2 && bm_page_tier(page) != int'(tier)) bm_sync_tier(page, tier);
+      end
     if (reenable && was_enabled) env.set_enable(1);
   endtask
 
@@ -721,14 +728,21 @@
     apb.write(REG_FRAME_HIGH_WM, 0);
   endtask
 
-  // waits until the demotion counter has stopped moving for a while, and returns how far it moved
+  // Waits for the first demotion, then until the counter has stopped moving for a while, and returns how far it
+  // moved. The scanner may take a whole pass over the metadata before its first offer.
   task automatic demotion_settle(longint unsigned count_base, output longint unsigned moved,
-                                 input int unsigned limit = 400000);
+                                 input int unsigned limit = 400000, input int unsigned first_limit = 60000);
     longint unsigned value;
     longint unsigned last;
     int unsigned quiet = 0;
+    int unsigned waited = 0;
     read_stat(STAT_DEMOTE, last);
-    for (int unsigned waited = 0; waited < limit && quiet < 6 && !stop_requested; waited += 1000) begin
+    while (last == count_base && waited < first_limit && !stop_requested) begin
+      env.wait_cycles(1000);
+      waited += 1000;
+      read_stat(STAT_DEMOTE, last);
+    end
+    for (waited = 0; waited < limit && quiet < 6 && !stop_requested; waited += 1000) begin
       env.wait_cycles(1000);
       read_stat(STAT_DEMOTE, value);
       quiet = value == last ? quiet + 1 : 0;
@@ -783,6 +797,16 @@
     end
     env.wait_host_idle();
     foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, what);
+    foreach (txns[i])
+      if (txns[i].resp_seen.size() > 0 && txns[i].resp_seen[0] != RESP_OKAY) begin
+        int cause;
+        int unsigned id;
+        bit [37:0] addr;
+        bit valid;
+        read_record(1, cause, id, addr, valid);
+        tb_note($sformatf("%s: last error record cause %0d id %0d addr %h", what, cause, id, addr));
+        break;
+      end
     read_every_line(demote_pages);
   endtask
 
@@ -796,9 +820,10 @@
   endtask
 
   // demote, read, FLUSH and check, write back to hot, FLUSH and check
-  task automatic demote_cycle(string what, bit expect_tiers = 1);
+  task automatic demote_cycle(string what, bit expect_tiers = 1, bit flush_first = 1);
     longint unsigned count_base;
     longint unsigned moved;
+    if (flush_first) ownership_check({what, ", before demotion"});
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     demotion_settle(count_base, moved);
@@ -817,7 +842,7 @@
   task automatic demote_corpus();
     demote_start(1024, 96, 24);
     write_corpora(100, 3, 300);
-    demote_cycle("first pass");
+    demote_cycle("first pass, entries dirty in the cache", 1, 0);
     demote_cycle("second pass");
   endtask
 
@@ -828,6 +853,7 @@
     longint unsigned aborted;
     demote_start(1024, 96, 24);
     write_corpora(100, 4, 400);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     read_stat(STAT_DEMOTE_ABORTED, aborted);
     busy_knobs();
@@ -859,6 +885,7 @@
     longint unsigned moved;
     demote_start(8192, 64, 24);
     for (int k = 0; k < 16; k++) write_corpus_page(7 + 512 * k, k % 5 + 1, 500 + k);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     busy_knobs();
@@ -900,6 +927,7 @@
     demote_kind.delete();
     demote_lz4_class.delete();
     write_corpora(100, 4, 600);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     env.wait_cycles(20000);
@@ -923,6 +951,7 @@
     longint unsigned moved;
     demote_start(1024, 64, 24);
     for (int i = 0; i < 12; i++) write_corpus_page(40 + i, CORPUS_RANDOM, 700 + i);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     demotion_settle(count_base, moved);
@@ -945,6 +974,7 @@
     for (int i = 0; i < 12; i++) write_corpus_page(40 + i, CORPUS_ZERO, 800 + i);
     write_corpus_page(60, CORPUS_TEXT, 800);
     apb.read(REG_FREE_COUNT, free_before);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     demotion_settle(count_base, moved);
@@ -960,7 +990,7 @@
     ownership_check("zero pages, written");
   endtask
 
-  // a hot tier of 16 frames with a reserve of 2, and zero-page fills that need the frames demotion frees
+  // a hot tier of 16 frames with a reserve of 2, and zero-page fills that need the frames demotion freed
   task automatic demote_small_hot();
     longint unsigned count_base;
     longint unsigned moved;
@@ -968,9 +998,13 @@
     layout.frame_reserve = 2;
     demote_start(1024, 16, 24);
     for (int i = 0; i < 12; i++) write_corpus_page(30 + i, i % 4 + 1, 900 + i);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     demotion_settle(count_base, moved);
+
+    // the model learns the new tiers from DRAM, so it knows which fills get a frame
+    ownership_check("16 frames, demoted");
     for (int i = 0; i < 8; i++) begin
       txns.push_back(make_write(line_addr(200 + i, i), 0, BURST_INCR, i));
       host.submit(txns[i]);
@@ -1001,6 +1035,7 @@
     longint unsigned moved;
     demote_start(1024, 64, 24);
     write_corpora(100, 2, 1100);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd63});
     apb.write(REG_FRAME_HIGH_WM, WATERMARK_MAX);
@@ -1031,6 +1066,7 @@
     write_corpora(100, 2, 1200);
     apb.write(REG_CAP, 0);
     apb.write(REG_CAP_INTERVAL, 16);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     env.wait_cycles(20000);
@@ -1063,6 +1099,7 @@
     bit [31:0] free;
     demote_start(1024, 64, 24);
     for (int i = 0; i < 12; i++) write_corpus_page(50 + i, i % 3 + 1, 1300 + i);
+    ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     demotion_settle(count_base, moved);
