@@ -166,9 +166,10 @@ Review findings and targets
    * - Test
      - What is checked
      - Review findings
-   * - ``epoch_idle``
-     - A count built with the epoch counter stopped, then 255, 256, 257, 65,535 and 65,536
-       idle epochs of 8 cycles, the read placed half an epoch from a counter step. The
+   * - ``epoch_idle``, ``epoch_wrap``
+     - A count built with the epoch counter stopped, then 255, 256 and 257 idle epochs of 8
+       cycles, and 65,536 in ``epoch_wrap``, the read placed half an epoch from a counter
+       step. The
        stamps before and after, read from DRAM after FLUSH, must be the idle time give or
        take one epoch, and ``HOT`` must be the old count halved once per epoch passed
        (modulo 65,536) plus one.

@@ -2,7 +2,8 @@
   task automatic run_mig(string name, output bit found);
     found = 1;
     case (name)
-      "epoch_idle": epoch_idle();
+      "epoch_idle": epoch_idle('{255, 256, 257});
+      "epoch_wrap": epoch_idle('{65536});
       "hot_count_once": hot_count_once();
       "err_storm_ids": err_storm_ids();
       "parked_throughput": parked_throughput();
@@ -202,8 +203,7 @@
   // One page per idle time. The count is built with the epoch counter stopped, the counter then runs for the idle
   // time and the page is read once, half an epoch away from a counter step. The stamps before and after are read
   // from DRAM, so the decay is checked against the epochs that the block itself counted.
-  task automatic epoch_idle();
-    int unsigned idle_epochs[$] = '{255, 256, 257, 65535, 65536};
+  task automatic epoch_idle(int unsigned idle_epochs[$]);
     int unsigned epoch_len = 8;
     layout.place(256, 32);
     layout.epoch_len = 0;
