@@ -1142,24 +1142,48 @@
     ownership_check("end of test");
   endtask
 
-  // Demotions take extents of every class and write-backs free them again. FLUSH puts the freed pointers on the DRAM
-  // stacks, and a second round of demotions together with zero-page fills then refills several pools at once.
+  // Demotions take extents of every class, and policy promotions free them again. FLUSH puts the freed pointers on
+  // the DRAM stacks, and a second round of demotions together with zero-page fills then refills several pools at
+  // once. Policy promotion is used rather than host writes so the refill round does not depend on write-triggered
+  // promotion.
   task automatic refill_many_pools();
     bit [31:0] pool[4];
     int unsigned stacked = 0;
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint unsigned cold[$];
     demote_start(1024, 128, 24);
     write_corpora(100, 4, 1400);
-    demote_cycle("first round");
+    ownership_check("before demotion");
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    tb_note($sformatf("first round: %0d demotions", moved));
+    ownership_check("first round, demoted");
+    foreach (demote_pages[i]) if (entry_tier(demote_pages[i]) == 2) cold.push_back(demote_pages[i]);
+    if (cold.size() < 6) tb_error($sformatf("only %0d pages went cold", cold.size()));
+
+    // policy promotions free the extents
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd3});
+    foreach (cold[i]) for (int n = 0; n < 5; n++) read_now(line_addr(cold[i], 9 * n), 0, BURST_INCR, i % 8);
+    env.wait_cycles(5000);
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd63});
+    ownership_check("extents freed by promotion");
     for (int c = 0; c < POOLS; c++) begin
       read_pool(c, pool);
       if (pool[1] != 0) stacked++;
     end
     if (stacked < 3) tb_error($sformatf("only %0d pools hold pointers on their DRAM stacks", stacked));
+
+    // second round
+    read_stat(STAT_DEMOTE, count_base);
     demotion_on();
     for (int i = 0; i < 24; i++) host.submit(make_write(line_addr(400 + i, i), 0, BURST_INCR, 16 + i % 8));
     env.wait_host_idle();
-    env.wait_cycles(30000);
+    demotion_settle(count_base, moved);
     demotion_off();
+    tb_note($sformatf("second round: %0d demotions", moved));
     read_every_line(demote_pages);
     for (int i = 0; i < 24; i++) read_now(line_addr(400 + i, 0), 15);
     ownership_check("second round");
