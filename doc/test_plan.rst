@@ -208,10 +208,11 @@ Review findings and targets
        with the ownership check after every FLUSH.
      - O3
    * - ``refill_many_pools``
-     - Demotion of four pages of every corpus and a write to each, so extents of several
-       classes are freed and spilled by FLUSH. A second round of demotions with 24
-       zero-page fills beside it then refills the frame stack and several extent stacks at
-       once. Ownership after every FLUSH.
+     - Demotion of four pages of every corpus, then policy promotion of the cold pages
+       (threshold 3, five reads each), so frames and extents of several classes are freed
+       and spilled by FLUSH. A second round of demotions with 24 zero-page fills beside it
+       then refills the frame stack and several extent stacks at once. Ownership after every
+       FLUSH, and a write to every page at the end.
      - O3
 
 ``parked_throughput`` and ``write_queue_latency`` print ``MEASURE`` lines. A figure below
