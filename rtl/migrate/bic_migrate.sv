@@ -126,6 +126,7 @@ module bic_migrate
   mig_end_t   [     SLOTS-1:0]             slot_end;
   logic       [     SLOTS-1:0]             busy_nxt;
   logic       [     SLOTS-1:0]             host_cls;
+  logic       [     SLOTS-1:0]             urgent;
   logic       [     SLOTS-1:0]             claim_here;
   logic       [     SLOTS-1:0]             admit_here;
   logic       [     SLOTS-1:0]             release_req;
@@ -213,6 +214,7 @@ module bic_migrate
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_fatal           (fatal),
+        .i_cap_zero        (cap_zero_r),
         .i_retry_tick      (retry_tick),
         .i_claim_valid     (claim_here[s]),
         .i_claim_kind      (i_claim_kind),
@@ -253,6 +255,7 @@ module bic_migrate
         .i_host_write      (i_host_write[s]),
         .o_phase           (phase[s]),
         .o_busy_nxt        (busy_nxt[s]),
+        .o_urgent          (urgent[s]),
         .o_host_cls        (host_cls[s]),
         .o_stat            (slot_stat[s]),
         .o_page            (page[s]),
@@ -261,7 +264,7 @@ module bic_migrate
 
 
     assign release_req[s] = (phase[s] == PH_RELEASE);
-    assign promo_copy[s]  = (phase[s] == PH_COPY) && (kind[s] != MIG_KIND_ZFILL) && host_cls[s];
+    assign promo_copy[s]  = (phase[s] == PH_COPY) && (kind[s] != MIG_KIND_ZFILL) && urgent[s];
     assign slot_idle[s]   = (phase[s] == PH_IDLE);
   end
 
