@@ -370,6 +370,16 @@ pages on its own according to the hotness thresholds and the watermarks. Every m
 ends in exactly one write of the page's metadata entry, and the page's data is never
 changed by a migration.
 
+Memory traffic of policy migrations (migration class) is limited by the bandwidth cap.
+Every ``CAP_INTERVAL`` cycles the block adds ``CAP.BEATS`` tokens, at most 128 at a time,
+to a bucket that holds at most 128, and a migration-class burst of ``n`` beats is issued
+only when the bucket holds more than ``n - 1`` tokens, which it then takes. Over any
+window of ``T`` cycles the migration-class beats issued (statistics counter 20) are
+therefore at most ``128 + min(CAP.BEATS, 128) x (T / CAP_INTERVAL + 1)``. With
+``CAP.UNLIMITED`` set the bucket does not apply. With ``CAP.BEATS`` zero no policy migration
+is started, and the traffic of those already in flight is no longer limited, so they
+finish. Host traffic and migrations that a host write waits on are never limited.
+
 Commands
 --------
 

@@ -69,6 +69,8 @@ default_test() {
     rtl/meta/*) echo "unit:meta_cache" ;;
     rtl/lz4dec/*) echo "unit:lz4_dec" ;;
     rtl/lz4enc/*) echo "unit:lz4_enc" ;;
+    rtl/policy/*) echo "unit:policy" ;;
+    */bic_mig_copy*.sv) echo "unit:mig_copy" ;;
     rtl/csr/*) echo "top:regs_access" ;;
     rtl/alloc/* | rtl/migrate/*) echo "top:zero_page" ;;
     *) echo "top:hot_random" ;;
@@ -83,7 +85,7 @@ draw() {
     printf '# deliberate test bugs: each row is applied to a copy of the tree, never to the product\n' >"$table"
     printf 'id\tunit\tkind\tfile\tline\told\tnew\ttest\n' >>"$table"
   fi
-  local next=$(($(grep -c '^M' "$table") + 1))
+  local next=$(($(grep -o '^M[0-9]*' "$table" | tr -d M | sort -n | tail -n 1 | sed 's/^0*//') + 1))
   local unit kind want file line text pair
   for unit in "$@"; do
     candidates "$unit" >"$work/pool.tsv"

@@ -20,6 +20,7 @@
       "demote_one_mb": demote_one_mb();
       "demote_limits": demote_limits();
       "demote_cap": demote_cap();
+      "demote_cap_rate": demote_cap(1);
       "policy_promote": policy_promote();
       default: found = 0;
     endcase
@@ -1057,7 +1058,9 @@
   endtask
 
   // A cap of zero starts no policy migration. A small cap slows demotions, and an unlimited one does not.
-  task automatic demote_cap();
+  task automatic demote_cap(bit small_only = 0);
+    longint unsigned beats_base;
+    longint unsigned beats_end;
     longint unsigned count_base;
     longint unsigned moved;
     longint start_cycle;
@@ -1073,16 +1076,24 @@
     demotion_settle(count_base, moved);
     if (moved != 0) tb_error($sformatf("%0d demotions with the cap at zero", moved));
     for (int i = 0; i < 8; i++) read_now(line_addr(demote_pages[i], 0), 63);
+    read_stat(20, beats_base);
     apb.write(REG_CAP, 4);
     apb.write(REG_CAP_INTERVAL, 64);
     start_cycle = cycle;
     demotion_settle(count_base, moved, 1200000);
     slow_cycles = cycle - start_cycle;
+    read_stat(20, beats_end);
     demotion_off();
-    tb_note($sformatf("cap of 4 beats per 64 cycles: %0d demotions in %0d cycles", moved, slow_cycles));
+    tb_note($sformatf("cap of 4 beats per 64 cycles: %0d demotions in %0d cycles, %0d migration beats", moved,
+                      slow_cycles, beats_end - beats_base));
     if (moved == 0) tb_error("no demotion with a small cap");
+    // the bucket's bound over the window, with a margin for the register accesses around it
+    if (beats_end - beats_base > 128 + 4 * ((slow_cycles + 200) / 64 + 1))
+      tb_error($sformatf("%0d migration beats in %0d cycles exceed the cap of 4 per 64 cycles",
+                         beats_end - beats_base, slow_cycles));
     read_every_line(demote_pages);
     ownership_check("small cap");
+    if (small_only) return;
     write_back_hot("small cap, written back");
     ownership_check("small cap, written back");
     apb.write(REG_CAP, 32'h8000_0000);
