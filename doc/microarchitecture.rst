@@ -94,8 +94,8 @@ Requests woken by one event are replayed oldest first through a two-level age se
 Same-line order does not depend on that choice, because every replay repeats the age-based
 compare against every entry that is not access done, parked entries included.
 
-The age is a 12-bit sequence number taken at intake and compared modulo its range. Intake
-stops while a live request is 2,046 loads behind, so a request parked on a migration holds
+The age is a 14-bit sequence number taken at intake and compared modulo its range. Intake
+stops while a live request is 8,190 loads behind, so a request parked on a migration holds
 intake only after that many later requests, and the compare never mistakes an old entry
 for a young one.
 

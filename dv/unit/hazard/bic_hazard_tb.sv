@@ -3,7 +3,7 @@
 module bic_hazard_tb;
   import bic_pkg::*;
 
-  localparam int MAX_REQS = 4096;
+  localparam int MAX_REQS = 9000;
   localparam int LINES = 64;
   localparam int HOST_SLOT_COUNT = 2;
 
@@ -1348,7 +1348,7 @@ module bic_hazard_tb;
     test_cold_reads();
     test_seq_wrap(120, 300, 1'b0);
     test_seq_wrap(1500, 2500, 1'b0);
-    test_seq_wrap(2300, 2500, 1'b1);
+    test_seq_wrap((1 << (SEQ_W - 1)) + 250, (1 << (SEQ_W - 1)) + 1000, 1'b1);
     test_host_mem_errors();
     for (int seed = 1; seed <= 4; seed++) test_random(seed, 1500);
     test_reset_mid_traffic();
