@@ -12,6 +12,7 @@ rtl/host/bic_host_axi_alloc.sv
 rtl/host/bic_host_axi_queue.sv
 rtl/host/bic_host_axi_check.sv
 rtl/host/bic_host_axi_rd.sv
+rtl/host/bic_host_axi_stream.sv
 rtl/host/bic_host_axi_wr.sv
 rtl/host/bic_host_axi.sv
 rtl/host/bic_hazard_slots.sv
@@ -32,6 +33,7 @@ rtl/meta/bic_meta_cache.sv
 rtl/mem/bic_mem_arb.sv
 rtl/mem/bic_mem_ids.sv
 rtl/mem/bic_mem_cap.sv
+rtl/mem/bic_mem_split.sv
 rtl/mem/bic_mem_rd.sv
 rtl/mem/bic_mem_wr.sv
 rtl/mem/bic_mem_port.sv
