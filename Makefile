@@ -13,7 +13,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model formal formal-sim synth synth-timing pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants coverage model formal formal-sim synth synth-timing pnr clean
 
 all: lint test elab mutants
 
@@ -45,6 +45,7 @@ test:
 	@if [ ! -f dv/Makefile ]; then echo "test: dv/Makefile is missing, no tests can run"; exit 1; fi
 	$(MAKE) -C dv test
 
+# every build, then no combinational path from an input to an output of the block
 elab:
 	for build in $(BUILDS); do \
 	  list=$${build%%:*}; top=$${build##*:}; \
@@ -52,10 +53,21 @@ elab:
 	  ELAB_TOP=$$top ELAB_FILE_LIST=$$list ELAB_DIR=$(BUILD)/elab/$$top \
 	    yosys -q -l $(BUILD)/elab/$$top/elab.log -c scripts/elab.tcl; \
 	done
+	ELAB_TOP=$(TOP) ELAB_DIR=$(BUILD)/elab/$(TOP) yosys -q -c scripts/io_paths.tcl
 
 # planted faults of the units listed in dv/mutants/enabled_units.txt
 mutants:
 	bash scripts/mutants.sh run
+
+# line and branch coverage of rtl/ over the top-level test list, in a build of its own
+COV_BUILD := $(abspath $(BUILD))/cov
+COV_JOBS ?= 8
+
+coverage:
+	rm -rf $(COV_BUILD)/dv/logs
+	$(MAKE) -C dv build COVERAGE=1 BUILD_ROOT=$(COV_BUILD)
+	$(MAKE) -C dv -k -j$(COV_JOBS) run-tests COVERAGE=1 BUILD_ROOT=$(COV_BUILD) || true
+	bash scripts/coverage.sh $(COV_BUILD)/dv/logs
 
 # bounded SymbiYosys proofs and the same properties as concurrent assertions in Verilator
 formal:
