@@ -13,7 +13,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model formal formal-sim synth synth-timing pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab size mutants model formal formal-sim synth synth-timing pnr clean
 
 all: lint test elab mutants
 
@@ -54,6 +54,11 @@ elab:
 	    yosys -q -l $(BUILD)/elab/$$top/elab.log -c scripts/elab.tcl; \
 	done
 	ELAB_TOP=$(TOP) ELAB_DIR=$(BUILD)/elab/$(TOP) yosys -q -c scripts/io_paths.tcl
+
+# generic gates, flop bits and macros per unit of the block, without technology mapping
+size:
+	mkdir -p $(BUILD)/size
+	SIZE_DIR=$(BUILD)/size yosys -q -l $(BUILD)/size/size.log -c scripts/unit_size.tcl
 
 # planted faults of the units listed in dv/mutants/enabled_units.txt
 mutants:
