@@ -71,7 +71,8 @@ This is the test command that CI runs, after `.ci/run` has installed the package
 `make test` prints every measurement and ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
 `make elab` also fails when any input of `bic_top` reaches an output combinationally, and
-`make synth` repeats that check on the synthesized netlist in OpenSTA.
+`make synth` repeats that check on the synthesized netlist in OpenSTA. `make size` counts
+generic gates, flop bits and macros per unit.
 Outside CI, `make model` runs the Murphi models with rumur, `make formal` the SymbiYosys
 proofs, `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
 `make pnr` runs the whole flow.
