@@ -72,7 +72,8 @@ default_test() {
     rtl/policy/*) echo "unit:policy" ;;
     */bic_mig_copy*.sv) echo "unit:mig_copy" ;;
     rtl/csr/*) echo "top:regs_access" ;;
-    rtl/alloc/* | rtl/migrate/*) echo "top:zero_page" ;;
+    rtl/alloc/*) echo "top:zero_page" ;;
+    rtl/migrate/*) echo "top:mig_race" ;;
     *) echo "top:hot_random" ;;
   esac
 }

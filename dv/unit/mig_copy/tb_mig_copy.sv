@@ -725,8 +725,11 @@ module tb_mig_copy;
       end
 
       // a presented start or command stays until taken
+      // an idle start port carries random payload, which the unit must ignore
       if (!(start_valid && !start_ready)) begin
         start_valid <= 1'b0;
+        start_slot  <= SLOT_W'($urandom);
+        start_frame <= PTR_W'($urandom);
         if (start_queue.size() > 0 && (first_after_reset || $urandom_range(99) < start_pct)) begin
           start_valid <= 1'b1;
           start_slot  <= SLOT_W'(pr[start_queue[0]].slot);
