@@ -223,6 +223,9 @@ only once its request has been taken. A slot makes at most one request at a time
 from its frees, and waits for the answer of each before its next phase. Allocator
 responses return in request order and are matched to slots through a queue of slot
 numbers. Releases go out through their own arbiter in the cycle they are requested.
+``bic_migrate_ports`` holds the seven ports, the zero data of fills, the release arbiter,
+the error record and the statistics register, and ``bic_migrate_dec`` turns a promotion
+into its copy start and decoder jobs.
 
 The pipeline claims zero-page fills and write-triggered promotions in the lowest free slot
 that the engine offers. Policy offers are admitted into the highest free slot, one per
@@ -281,7 +284,9 @@ the copy's cause, so parked writes complete with SLVERR.
 Demotion
 ~~~~~~~~
 
-A demotion waits until the member set of its slot is empty without raising ``drain``, so
+The scanner reads entries from DRAM, so a page whose entry is dirty in the metadata cache
+is offered for demotion only after the entry has been written back by an eviction or a
+FLUSH. A demotion waits until the member set of its slot is empty without raising ``drain``, so
 every write accepted before the slot became visible has reached the frame, and then sends
 the frame to the compressor with the slot as tag. The result decides the rest.
 
