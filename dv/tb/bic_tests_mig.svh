@@ -1097,7 +1097,8 @@
     write_back_hot("small cap, written back");
     ownership_check("small cap, written back");
     apb.write(REG_CAP, 32'h8000_0000);
-    demote_cycle("unlimited cap");
+    // the write-back round above changed every page, so the corpus tiers no longer apply
+    demote_cycle("unlimited cap", 0);
   endtask
 
   // Cold pages read past the promotion threshold are promoted while free frames are above the higher of the
