@@ -51,13 +51,16 @@ Ordinary operation
      - A decode job starts only with its whole input buffered and room at its
        destination. Host jobs and promotions have their own history contexts, and
        promotions that a host write waits on rank with host jobs by age.
-     - decompressor unit: ``preempt`` and ``urgent`` tests; not yet at the top level
+     - top: ``cold_latency_promote`` (the cap drops to zero during a policy promotion),
+       ``cold_promote_starve``, ``cold_promote_cap``; decompressor unit: ``preempt`` and
+       ``urgent`` tests
    * - O5
      - A pointer-table block of about 126 sequences at one sequence per cycle puts the
        last line of a cold read at about 170 cycles.
      - target missed
      - The decoder's output window completes up to two sequences per cycle.
-     - decompressor unit: decode rate printed per corpus; not yet at the top level
+     - top: ``cold_latency`` (first data per corpus and line position, and the
+       113-sequence block); decompressor unit: decode rate printed per corpus
 
 Limits, errors and mode changes
 -------------------------------
@@ -84,8 +87,7 @@ Limits, errors and mode changes
      - hang
      - Every request waiting on an aborted migration completes with SLVERR and is not
        replayed. The aborted migration returns its new frame once its writes have their B.
-     - hazard unit: ``abort`` for the pipeline rule; the corrupt-stream case is not built
-       yet
+     - top: ``cold_promote_corrupt``; hazard unit: ``abort``
    * - L3
      - With the cap at zero, INIT and FLUSH never finish, and three capped policy
        demotions pinned in one set leave a host zero-page fill no way to pin.
@@ -108,8 +110,8 @@ Limits, errors and mode changes
      - corruption
      - A write-back or spill BRESP error, or a refill RRESP error, puts the block in the
        fatal state until INIT.
-     - top: ``fatal_wb``; metadata cache unit: ``wb_error``. The spill and refill causes
-       have no test yet
+     - top: ``fatal_wb``, ``fatal_spill``, ``fatal_refill``; metadata cache unit:
+       ``wb_error``
 
 Budgets
 -------
@@ -129,8 +131,9 @@ Budgets
      - target missed
      - Two sequences per cycle and a separate history context for host jobs. The 4-byte
        match case is measured and listed if it misses.
-     - decompressor unit: rate and cycles to the last line printed, the 4-byte match case
-       listed as a known issue; the 160-cycle figure is not yet measured at the top level
+     - top: ``cold_latency``, ``cold_latency_promote`` and ``cold_latency_match4`` (first
+       data of a 64-byte read, printed against 160 cycles); decompressor unit: rate and
+       cycles to the last line
    * - B2
      - With one 1 KB block buffer the compressor idles about 30 cycles per block and
        reaches 6.5 input bytes per cycle.
@@ -149,7 +152,7 @@ Budgets
      - Finding the lowest of 256 counts in one cycle takes about 5 ns.
      - timing
      - A candidate table in flops with a hint queue and a pipelined minimum tree.
-     - policy unit: replacement and masking tests; not yet in ``bic_top``
+     - policy unit: replacement and masking tests; top: ``policy_promote``
    * - B5
      - Every access dirties the hotness field, so uniform traffic beyond the cache drops
        well below 90% of port bandwidth.
@@ -194,16 +197,16 @@ Second review
      - corruption
      - A cold burst starts on R only after every block job it uses has been validated to
        the end of its block, so the response is SLVERR whatever the timing.
-     - rule in the specification; decompressor unit: completion only after the whole
-       block is validated (corrupt stream tests); not yet at the top level
+     - top: ``cold_stream_error`` (every corruption kind, every beat SLVERR);
+       decompressor unit: corrupt stream tests
    * - S4
      - A capped policy promotion holds both decompressor input slots, so a host cold read
        has nowhere to fetch and waits for the cap.
      - hang
      - Host jobs and promotions have separate input slots, so a policy promotion never
        occupies a host slot.
-     - decompressor unit: separate input slots, ``preempt`` and ``urgent`` tests; not yet
-       at the top level
+     - top: ``cold_latency_promote``; decompressor unit: separate input slots,
+       ``preempt`` and ``urgent`` tests
    * - S5
      - A legal narrow INCR write of 256 beats fills the 128-beat write buffer before its
        last beat, so it is never accepted and blocks every later write.
@@ -217,8 +220,7 @@ Second review
      - target missed
      - The output window is filled across sequence boundaries, carrying the rest of a run
        into the next cycle, and the budget counts the input beats.
-     - decompressor unit: the 113-sequence block decodes at 14 bytes per cycle; not yet at
-       the top level
+     - top: ``cold_latency`` (the 113-sequence block); decompressor unit: decode rate
 
 Ports and structure
 -------------------
@@ -255,3 +257,18 @@ Ports and structure
      - target missed
      - The hint leaves its queue in the cycle of its grant.
      - top: ``perf_write_queue``
+   * - P4
+     - The cap is set to zero while a migration-class request of a promotion or demotion
+       waits in the memory port. The request waits for tokens that never come, and the
+       migration holds its slot and pin until the cap is raised.
+     - hang
+     - While the cap is zero the migration class is not limited. No policy migration is
+       admitted then, so only migrations already in flight use it.
+     - top: ``cold_latency_promote``, ``cold_promote_cap``, ``demote_cap``
+   * - P5
+     - Setting the cap to zero marked every promotion in flight as one that a host write
+       waits on, so a host cold read waited behind a policy promotion's block and gave
+       first data after up to 305 cycles.
+     - target missed
+     - Only a waiting host write raises a promotion's rank in the decompressor.
+     - top: ``cold_latency_promote``

@@ -1,10 +1,10 @@
 Butternut-IMC microarchitecture
 ===============================
 
-``bic_top`` holds the host port, the metadata cache, the migration engine, the space
-allocator, the LZ4 decompressor, the memory port and the register block. Shared types,
-field layouts and widths are in ``bic_pkg``. The decompressor serves host reads of cold
-pages, and its promotion class is tied off until promotions are built.
+``bic_top`` holds the host port, the metadata cache, the hotness and policy unit, the
+migration engine with its copy unit, the LZ4 decompressor, the LZ4 compressor, the space
+allocator, the memory port and the register block. Shared types, field layouts and widths
+are in ``bic_pkg``.
 
 Request pipeline
 ----------------
@@ -184,7 +184,7 @@ Memory port
 ``bic_mem_port`` arbitrates one AR and one AW per cycle. Requests are not registered on
 entry: arbitration feeds a skid buffer whose output register drives the channel. The host
 class always goes first, and round robin applies within a class. The migration class is
-limited by a token bucket of 128 tokens. Each direction has 64 IDs with registered lowest
+limited by a token bucket of 128 tokens, except while the cap is zero. Each direction has 64 IDs with registered lowest
 and highest free IDs. A request that crosses a 4 KB DRAM boundary takes two IDs and goes
 out as two bursts, and its sources see one request. The arbiter, the ID pool, the second
 part of a split request and the per-ID table are in ``bic_mem_split``, which both
@@ -573,16 +573,16 @@ compressor's staging read and release ports. It buffers two blocks of promotion 
 writes each good block as one 16-beat burst to ``frame x 512 + block x 1024``. A block whose
 job fails is dropped. The promotion fetch uses read source ``RD_SRC_DECP`` and the frame
 read of a demotion ``RD_SRC_ENC``. A migration's traffic is host class when a host write
-waits on it or the cap is zero, and migration class otherwise.
+waits on it, and migration class otherwise. While the cap is zero the memory port does
+not limit the migration class, because only migrations already in flight use it then.
 
-Units built alone
------------------
+Units with builds of their own
+------------------------------
 
-The LZ4 compressor and the hotness and policy unit are built and tested as units with
-testbenches of their own, and are not yet instantiated in ``bic_top``. The LZ4
-decompressor has a testbench of its own as well and is instantiated for host reads. Each
-of the three has its own file list (``rtl/lz4dec.f``, ``rtl/lz4enc.f``, ``rtl/policy.f``)
-and is linted and elaborated as a build of its own.
+The LZ4 decompressor, the LZ4 compressor and the hotness and policy unit are instantiated
+in ``bic_top`` and also have testbenches of their own. Each has its own file list
+(``rtl/lz4dec.f``, ``rtl/lz4enc.f``, ``rtl/policy.f``) and is linted and elaborated as a
+build of its own.
 
 LZ4 decompressor
 ~~~~~~~~~~~~~~~~

@@ -360,27 +360,6 @@ Unit tests
        migration with its ok and cause, request class, one beat per cycle with memory
        ready, reset in mid-traffic with a start and a command in the first cycle after it
 
-Planned tests
--------------
-
-These cases belong to parts that are not yet in ``bic_top``. Their rules are in the
-specification, and each becomes a top-level test when its part is connected.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test
-   * - a write issued just before a demotion is admitted (second review, case 1)
-     - hold the write's B, admit the demotion, read the line back: the data is the
-       write's and the page does not become a zero page
-   * - capped promotions and host cold reads (case 4)
-     - cap one beat per 1,000 cycles with a policy promotion running, then a host cold
-       read of another page: first data within the cold-read target
-   * - demotion of every corpus class and back, a write at each demotion phase, eviction
-       pressure on pinned entries, the compressed tier full with demotions pending
-     - data and ownership checks after FLUSH
-
 Coverage
 --------
 
