@@ -7,27 +7,32 @@ page stored as four LZ4 blocks in one extent, and a 16-byte metadata entry per p
 says which. The block is written in SystemVerilog for one clock at 320 MHz in ASAP7.
 
 ```
-             host AXI4 (512 b)                               APB4       irq
-                    |                                          |          ^
-   +----------------v-----------------+                 +------v----------+------+
-   | bic_host_port                    |                 | bic_csr                |
-   |  bic_host_axi: tags, buffers,    |<--- cfg --------|  registers, INIT clear,|
-   |    per-ID order                  |                 |  statistics, error log |
-   |  bic_host_pipe: 3-stage pipeline,|                 +------------------------+
-   |    hazard table, slots           |
-   +--+-----------+----------+--------+
-      |           |          |  claims, ops     +--------------+     +-----------+
-      |   +-------v------+   +----------------->| bic_migrate  |<--->| bic_alloc |
-      |   |bic_meta_cache|                      | eight slots  |     | 6 pools   |
-      |   | 2048 x 4-way |                      +------+-------+     +-----+-----+
-      |   +-------+------+                             |                   |
-   +--v-----------v------------------------------------v-------------------v--+
+          host AXI4 (512 b)                                     APB4        irq
+                 |                                                |           ^
+   +-------------v--------------------+                  +--------v-----------+----+
+   | bic_host_port                    |                  | bic_csr                 |
+   |  bic_host_axi: tags, buffers,    |<---- cfg --------|  registers, INIT clear, |
+   |    per-ID order                  |                  |  statistics, error log  |
+   |  bic_host_pipe: 3-stage pipeline,|                  +-------------------------+
+   |    hazard table, slots           |   hotness  +------------+
+   |  bic_host_cold: cold read jobs   |----------->| bic_policy |
+   +--+---------+-----------+-------+-+            +-----+------+
+      |         |           |       | claims, ops        | offers
+      |  +------v-------+   |       +--------------+-----v--------+   +-----------+
+      |  |bic_meta_cache|   |                      | bic_migrate  |<->| bic_alloc |
+      |  | 2048 x 4-way |   | host jobs            | eight slots  |   | 6 pools   |
+      |  +------+-------+   |      promotion jobs  +--+--------+--+   +-----+-----+
+      |         |        +--v-----------+<------------+        |            |
+      |         |        | bic_lz4_dec  |----lines--->+--------v-----+      |
+      |         |        +------+-------+             | bic_mig_copy |      |
+      |         |        +--------------+   staging   +------+-------+      |
+      |         |        | bic_lz4_enc  |------------------->|              |
+      |         |        +------+-------+                    |              |
+   +--v---------v---------------v----------------------------v--------------v--+
    | bic_mem_port: host class before migration class, cap, 64 + 64 IDs       |
    +------------------------------------+-------------------------------------+
                                         |
                                memory AXI4 (512 b)
-
-   built and tested alone, not yet in bic_top: bic_lz4_dec, bic_lz4_enc, bic_policy
 ```
 
 ## Features
@@ -36,30 +41,39 @@ Working in `bic_top` and tested at the top level:
 
 - AXI4 host subordinate (512-bit, 38-bit address, INCR and WRAP) with 64 read and 64 write
   tags, 128-beat read and write buffers, per-ID response order, and rejection of
-  unsupported bursts, out-of-range addresses and requests while disabled.
-- Acceptance-order memory semantics: every read returns the latest write accepted before
-  it. A hazard table of 128 tag entries and 8 migration entries parks and replays
-  conflicting requests.
+  unsupported bursts, out-of-range addresses and requests while disabled. Every READY,
+  VALID and payload output comes from a register, with no path from an input to an output.
+- Acceptance-order memory semantics across tiers and migrations: every read returns the
+  latest write accepted before it. A hazard table of 128 tag entries and 8 migration
+  entries parks and replays conflicting requests.
 - Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning).
 - Zero pages: reads return zeros without a memory access, and the first write gives the
-  page a frame through a zero-page fill, refused with SLVERR and an interrupt when no frame
-  is free above the reserve.
-- Space allocator with free stacks in DRAM for frames and five extent classes.
+  page a frame through a zero-page fill.
+- Cold reads: one decompressor job per 1 KB block the burst covers, critical block first,
+  with full stream validation. A failed block answers the read with SLVERR and is logged.
+- LZ4 decompressor with a 16-byte output window, two sequences per cycle (four bare
+  matches), and separate host and promotion contexts, so a host job preempts a policy
+  promotion.
+- LZ4 compressor at 8 input bytes per cycle with a banked hash table, raw fallback and a
+  3 KB staging buffer per page.
+- Promotion on a host write to a cold page and on the policy's hotness threshold, and
+  demotion under the frame watermarks (exact extent class or the 3 KB token, all-zero
+  pages to zero pages, pages over 3 KB kept hot). A host write abandons a demotion in
+  flight. Every migration ends in one metadata write.
+- Hotness counts with lazy epoch decay (16-bit stamps), a 256-entry candidate table and a
+  demotion scanner.
+- Space allocator with free stacks in DRAM for frames and five extent classes, pointer
+  caches, the frame reserve and 3 KB demotion tokens.
 - AXI4 memory manager with 64 reads and 64 writes outstanding, two traffic classes, a
-  bandwidth cap for migration traffic and 4 KB splitting.
+  token-bucket bandwidth cap for migration traffic and 4 KB splitting.
 - APB4 registers for layout, commands (INIT, FLUSH, ENABLE), pool status, 48-bit
   statistics, an error log of the first and last error, interrupts and the fatal state.
   The register header is `sw/bic_regs.h`.
 
-Built and tested alone with testbenches of their own, not yet connected in `bic_top`: the
-LZ4 decompressor (16 output bytes per cycle, two history contexts, full stream
-validation), the LZ4 compressor (8 input bytes per cycle, banked hash table, raw
-fallback) and the hotness and policy unit (candidate table, pipelined minimum search,
-demotion scanner).
-
 The interface is specified in `doc/interface.rst`, the units in
-`doc/microarchitecture.rst`, the review findings in `doc/design_review.rst`, the Murphi
-models in `doc/protocol_model.rst` and the proofs in `doc/formal.rst`.
+`doc/microarchitecture.rst`, the review findings in `doc/design_review.rst`, the tests in
+`doc/test_plan.rst`, the Murphi models in `doc/protocol_model.rst` and the proofs in
+`doc/formal.rst`.
 
 ## Running
 
