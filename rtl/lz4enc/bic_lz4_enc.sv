@@ -51,7 +51,6 @@ module bic_lz4_enc
   logic       [   BUF_SLOTS-1:0]                 full;
   enc_block_t [   BUF_SLOTS-1:0]                 block;
   logic       [   BUF_SLOTS-1:0]                 release_slot;
-  logic                                          page_in;
   logic                                          fetch_idle;
   enc_word_t                                     word;
   logic                                          hash_busy;
@@ -93,7 +92,6 @@ module bic_lz4_enc
       .i_release     (release_slot),
       .o_err_valid   (o_err_valid),
       .o_err         (o_err),
-      .o_page_in     (page_in),
       .o_idle        (fetch_idle)
   );
 
@@ -194,8 +192,8 @@ module bic_lz4_enc
 
   always_comb begin
     o_stat = '0;
-    o_stat[STAT_ENC_IN] = page_in;
-    o_stat[STAT_ENC_OUT] = o_done_valid;
+    o_stat[STAT_ENC_IN] = buf_we;
+    o_stat[STAT_ENC_OUT] = i_stage_read;
   end
 
   assign o_idle = fetch_idle && !hash_busy && !match_busy && (seq_avail == '0) && !emit_busy;

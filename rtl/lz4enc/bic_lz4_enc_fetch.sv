@@ -28,7 +28,6 @@ module bic_lz4_enc_fetch
     input  logic         [ BUF_SLOTS-1:0] i_release,
     output logic                          o_err_valid,
     output err_rec_t                      o_err,
-    output logic                          o_page_in,
     output logic                          o_idle
 );
 
@@ -75,7 +74,6 @@ module bic_lz4_enc_fetch
   assign o_rd_req.ctx = CTX_W'(fill_slot_r);
   assign issue = o_rd_req_valid && i_rd_req_ready;
   assign job_pop = issue && (block_r == LAST_BLOCK);
-  assign o_page_in = job_pop;
 
   // returning beats
   assign beat = i_rd_valid && (i_rd_info.src == SRC_W'(RD_SRC_ENC));

@@ -99,8 +99,8 @@ from Debian's `rumur`.
 | folder | contents |
 |---|---|
 | rtl/ | design; file lists `bic.f` (the block), `lz4dec.f`, `lz4enc.f`, `policy.f` |
-| dv/tb, dv/model | top-level testbench and C reference model |
-| dv/unit | testbenches of the metadata cache, hazard table, LZ4 units and policy unit |
+| dv/tb, dv/model | top-level testbench and C reference model (with liblz4 for cold pages) |
+| dv/unit | testbenches of the metadata cache, hazard table, LZ4 units, policy unit and copy unit |
 | dv/tests | test list, known issues, corpus generators |
 | dv/protocol, dv/formal | Murphi models, SymbiYosys proofs |
 | dv/mutants | table of planted faults |
@@ -116,67 +116,64 @@ from Debian's `rumur`.
 |---|---|---|---|
 | hot read hit, added latency over the DRAM model's 26 cycles | at most 6 | 6 | `make test` (perf_latency) |
 | hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
+| hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
+| single-beat hot writes queued back to back, added latency | at most 6 | 7 (mean 6.8) | `make test` (write_queue_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
+| the same with a write parked on a slow zero-page fill | at least 90% | 99.97% | `make test` (parked_throughput) |
+| cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
+| the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
+| the same, block of 113 short sequences, and block of bare 4-byte matches | at most 160 cycles | 130, 138 | `make test` (cold_latency, cold_latency_match4) |
+| decompressor output rate per corpus block, decode cycles only | 16 B per cycle | 13.4 to 14.2 (12.4 on bare 4-byte matches) | `make test` (unit lz4_dec) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
-| decompressor output rate, corpus blocks | 16 B per cycle | 13.4 to 14.2 | `make test` (unit lz4_dec) |
-| decompressor output rate, 250 bare 4-byte matches | 16 B per cycle | 12.4 | `make test` (unit lz4_dec) |
-| cold 64 B read, first data | at most 160 cycles | not measured | cold tier not in `bic_top` |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | +1,132 ps | `make synth` |
-| cells, flops, area of `bic_top` | reported | 385,383 cells, 56,474 flops, 69,737 um2 | `make synth` |
-| planted faults killed | 30, at most two waived | 25 killed, 2 waived, 3 survive | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 93.6% | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 89.2% | `make coverage` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
+| planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
+COVERAGE_ROWS
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
-The synthesis figures come from `bic_top` as integrated before the last host port changes
-(the first-beat write prefetch and the fatal-state responses) and without the LZ4 and
-policy units, with every RAM over 4,096 bits on ASAP7 macros (8 fakeram_256x128, 12
-fakeram_512x8, 21 fakeregfile_128x64). They were taken before placement on data pins only.
+The synthesis figures come from the hot-tier block as it stood before this round of work
+(without the LZ4 units, the policy unit, the copy unit and the port changes), with every
+RAM over 4,096 bits on ASAP7 macros. They were taken before placement on data pins only.
+The cold tier has not been synthesized inside `bic_top`. The compressor alone synthesized
+to 96,110 cells with +1,582 ps before placement, and the copy unit alone to 3,332 cells with
++1,698 ps, in runs of the same flow on their own file lists.
 
-The decompressor rate counts every cycle from the last input beat to the last output
-line, including about 8 cycles of pipeline start-up per block. Its window produces 16
-bytes per cycle in steady state.
+The cold read latency counts from the AR handshake to the first R beat. The decompressor
+rate counts decode cycles from job start to the last output line of a block.
 
 ## Known issues
 
-- The cold tier is not yet in `bic_top`. The LZ4 decompressor, the LZ4 compressor and the
-  policy unit are built and pass their own testbenches, but cold reads, promotion,
-  demotion and policy migrations are not connected, and an access to a cold page is
-  answered with SLVERR (cause `META`). The cold-read latency target is therefore not
-  measured.
-- A block made only of 4-byte matches decodes at 12.4 bytes per cycle, 131.0 cycles from
-  job submission to the last line in the unit testbench, because two of its matches often
-  need the same history bank on both read ports.
-- Timing has been checked only before placement, on a tree older than the last host port
-  changes, and without the LZ4 and policy units. The narrowest margins are the
-  combinational path from the AR inputs to `o_host_arready` and into the hazard table, and
-  the tag compare and victim choice in stage 2 of the metadata cache.
-- After reset from unknown state, the synthesized netlist drives every VALID, READY and
-  `o_irq` known, but `o_host_rlast` and `o_mem_wlast` stay unknown while their VALID is low,
-  because they come from payload flops without reset.
-- Three planted faults survive their tests (M08 in the allocator's refill selection, M12 in
-  the migration engine's operation arbitration, M23 in the write prefetch hint), each
-  listed with its reason in `dv/mutants/survivors.txt`. M27 and M28 act only on the
-  migration traffic class, which has no source in this build, and are waived.
+- A host write to a hot page marked incompressible does not clear the mark, so the
+  demotion scanner keeps skipping the page after it is written (tests
+  `demote_incompressible`, `demote_one_mb`, `demote_limits`, `demote_cap`).
+- The demotion scanner reads metadata from DRAM, so a hot page whose entry stays dirty in
+  the metadata cache is not offered for demotion until the entry is written back
+  (`demote_corpus`).
+- `demote_small_hot` expects OKAY for writes that promote pages back with only 16 frames,
+  where the block may refuse a promotion with SLVERR because no frame is free. The test's
+  expectation has not been checked against the free count.
+- Single-beat hot writes queued back to back add 7 cycles over the DRAM latency after the
+  first one, against the 6-cycle target (`write_queue_latency`).
+- Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
+  (printed by `cold_promote_starve`), because each promotion block waits behind the host
+  jobs already queued in the decompressor. The specification sets no bound.
+- Planted fault M08 (allocator refill selection) survives: no top-level test makes two
+  pools refill while one refill read waits for the memory port. M27 and M36 are waived
+  with their reasons in `dv/mutants/waived.txt`.
+- Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
+- Timing has been checked only before placement and only on the hot-tier block before
+  this round of work. The full block with the cold tier has not been synthesized, the
+  gate-level check from unknown state has not been run on the new ports, and the layout
+  (`make pnr`) has not been run.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
-- A pipeline error record that waits in the record backlog during a sustained error storm
-  can carry the AXI ID of the tag's next owner.
-- The request pipeline stops intake while a live request is 126 loads old, so a request
-  parked on a very slow migration throttles intake until it completes.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
   and misses to that set keep evicting fresh fills. The random tests always progressed.
-- A request that parks in stage 2 and later replays updates its page's hotness twice, and
-  the 8-bit epoch stamp wraps after 256 epochs.
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- The gate-level check of the synthesized netlist and the layout (`make pnr`) have not
-  been run.
-- Branch coverage of `rtl/` is 89.2% against 90%, and `rtl/alloc`, the branches of
-  `rtl/mem` and the lines of `rtl/migrate` miss 90%, mostly in paths that only the cold
-  tier uses. The LZ4 and policy units are not measured until they are in `bic_top`.
 - The testbench has no cover points of the test plan yet, so user coverage is not
   collected.
+COVERAGE_ISSUE
