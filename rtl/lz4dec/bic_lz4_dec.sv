@@ -78,6 +78,7 @@ module bic_lz4_dec
   dec_info_t [CLASSES-1:0] info;
   logic [CLASSES-1:0] info_pop;
   logic [CLASSES-1:0][SEQ_NUM_W-1:0] head_seq;
+  logic promo_urgent_r;
   logic promo_urgent;
 
   plan_t plan;
@@ -225,7 +226,17 @@ module bic_lz4_dec
     end
   end
 
-  assign promo_urgent = info_valid[DEC_PROMO] && (info[DEC_PROMO].urgent || i_promo_urgent);
+  // the raise reaches the window planner a cycle late, which keeps the input port off the
+  // planner's fill chain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      promo_urgent_r <= 1'b0;
+    end else begin
+      promo_urgent_r <= i_promo_urgent;
+    end
+  end
+
+  assign promo_urgent = info_valid[DEC_PROMO] && (info[DEC_PROMO].urgent || promo_urgent_r);
 
   // window planning, execution and line assembly
   bic_lz4_dec_plan #(
