@@ -129,6 +129,11 @@ bytes per cycle in steady state.
 - A block made only of 4-byte matches decodes at 12.4 bytes per cycle, 131.0 cycles from
   job submission to the last line in the unit testbench, because two of its matches often
   need the same history bank on both read ports.
+- The decompressor was synthesized alone (`make synth` on its own file list) before
+  `i_promo_urgent` was registered. Before placement its worst setup path ran from that
+  input through the window planner at -52 ps, and with the input timed as a register
+  output the worst slack was +61 ps, from the parser position to its read beat counter.
+  The current decompressor RTL has not been synthesized.
 - Timing has been checked only before placement, on a tree older than the last host port
   changes, and without the LZ4 and policy units. The narrowest margins are the
   combinational path from the AR inputs to `o_host_arready` and into the hazard table, and
