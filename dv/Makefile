@@ -17,8 +17,8 @@ DESIGN_F ?= rtl/bic.f
 
 TB_SRC := dv/tb/bic_tb.vlt dv/tb/bic_tb_if.sv dv/tb/bic_tb_pkg.sv dv/tb/bic_tb_top.sv
 TB_DEPS := $(wildcard tb/*.sv tb/*.svh tb/*.vlt)
-MODEL_SRC := $(wildcard model/*.c)
-MODEL_OBJ := $(patsubst model/%.c,$(BUILD)/model/%.o,$(MODEL_SRC))
+MODEL_SRC := $(wildcard model/*.c) tests/cases/corpus_gen.c
+MODEL_OBJ := $(patsubst %.c,$(BUILD)/model/%.o,$(notdir $(MODEL_SRC)))
 SVDPI_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 
 VFLAGS := --binary --timing --assert -j 4 \
@@ -27,12 +27,19 @@ VFLAGS := --binary --timing --assert -j 4 \
 	-Mdir $(OBJ) -o Vbic_tb_top \
 	--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
+# the coverage build, with one data file per test next to its log
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line
+COVERAGE_ARG = +verilator+coverage+file+$(LOGS)/$*.dat
+endif
+
 # test list lines hold a name and a seed, and each run logs to name.seed.log
 TESTLIST := tests/testlist.txt
 KNOWN := tests/known_issues.txt
 TEST_IDS := $(shell awk 'NF && $$1 !~ /^\#/ {print $$1 "." $$2}' $(TESTLIST))
 TEST_LOGS := $(addprefix $(LOGS)/,$(addsuffix .log,$(TEST_IDS)))
-UNITS := meta_cache hazard lz4_dec lz4_enc policy
+UNITS := meta_cache hazard lz4_dec lz4_enc policy mig_copy
 UNIT_LOGS := $(patsubst %,$(BUILD)/unit_%.log,$(UNITS))
 
 .PHONY: all build test run run-tests units clean FORCE
@@ -41,9 +48,15 @@ all: build
 
 build: $(SIM)
 
-$(BUILD)/model/%.o: model/%.c $(wildcard model/*.h)
+MODEL_CFLAGS := -O2 -std=c11 -Wall -Wextra -fPIC -I$(SVDPI_DIR) -Itests/cases
+
+$(BUILD)/model/%.o: model/%.c $(wildcard model/*.h) tests/cases/corpus_gen.h
 	@mkdir -p $(dir $@)
-	$(CC) -O2 -std=c11 -Wall -Wextra -fPIC -I$(SVDPI_DIR) -c $< -o $@
+	$(CC) $(MODEL_CFLAGS) -c $< -o $@
+
+$(BUILD)/model/corpus_gen.o: tests/cases/corpus_gen.c tests/cases/corpus_gen.h
+	@mkdir -p $(dir $@)
+	$(CC) $(MODEL_CFLAGS) -c $< -o $@
 
 $(MODEL_LIB): $(MODEL_OBJ)
 	rm -f $@
@@ -58,14 +71,17 @@ FORCE:
 
 $(SIM): $(BUILD)/design_list.txt $(MODEL_LIB) $(TB_DEPS) $(shell grep -E '\.s?vh?$$' ../$(DESIGN_F) 2>/dev/null | sed 's|^|../|') ../$(DESIGN_F)
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(DESIGN_F) $(TB_SRC) -LDFLAGS $(MODEL_LIB) > $(BUILD)/build.log 2>&1 || \
+	@# verilator's own make does not see a changed model library, so the old binary is removed to force the link
+	@rm -f $@
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(DESIGN_F) $(TB_SRC) -LDFLAGS "$(MODEL_LIB) -llz4 -lm" > $(BUILD)/build.log 2>&1 || \
 		{ rm -f $(SIM); tail -40 $(BUILD)/build.log; exit 1; }
 
 $(LOGS)/%.log: | $(SIM)
 	@mkdir -p $(LOGS)
 	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
 	if [ -x $(SIM) ]; then \
-		timeout $(TEST_TIMEOUT) $(SIM) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $@.tmp 2>&1; \
+		timeout $(TEST_TIMEOUT) $(SIM) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+			$(COVERAGE_ARG) > $@.tmp 2>&1; \
 		echo "exit status $$?" >> $@.tmp; \
 	else echo "simulator was not built" > $@.tmp; fi; \
 	mv $@.tmp $@; \

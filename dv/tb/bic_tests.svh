@@ -274,7 +274,11 @@ class bic_test;
       "perf_latency": perf_latency();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit known;
+        run_cold(name, known);
+        if (!known) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
     finished = 1;
   endtask
@@ -1389,7 +1393,8 @@ class bic_test;
                  '{"IRQ_ALLOC_FAIL", 1 << IRQ_ALLOC_FAIL}, '{"IRQ_ERROR", 1 << IRQ_ERROR},
                  '{"IRQ_FATAL", 1 << IRQ_FATAL}, '{"IRQ_CMD_DONE", 1 << IRQ_CMD_DONE},
                  '{"IRQ_DECODE", 1 << IRQ_DECODE}, '{"ERR_ALLOC", CAUSE_ALLOC},
-                 '{"ERR_FATAL_STATE", CAUSE_FATAL_STATE}, '{"STAT_HOST_ERR", STAT_REJECTED}};
+                 '{"ERR_FATAL_STATE", CAUSE_FATAL_STATE}, '{"STAT_HOST_ERR", STAT_REJECTED},
+                 '{"STAT_UNIT_BYTES", 64}};
     foreach (expected[i])
       if (regs_header_value(expected[i].name) != expected[i].value)
         tb_error($sformatf("register header %s is %h, the specification gives %h", expected[i].name,
@@ -2271,4 +2276,6 @@ class bic_test;
     if (free != 0) tb_error($sformatf("STAT_HI of counter %0d is %h", STAT_ZERO_FILL, free));
     env.flush_and_check();
   endtask
+
+  `include "bic_tests_cold.svh"
 endclass
