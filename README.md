@@ -166,7 +166,10 @@ rate counts decode cycles from job start to the last output line of a block.
 - Timing has been checked only before placement and only on the hot-tier block before
   this round of work. The full block with the cold tier has not been synthesized, the
   gate-level check from unknown state has not been run on the new ports, and the layout
-  (`make pnr`) has not been run.
+  (`make pnr`) has not been run. The decompressor synthesized alone before its promotion
+  urgency input was registered had a worst setup slack of -52 ps before placement, on a
+  path from that input through the window planner. The registered version has not been
+  synthesized.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
