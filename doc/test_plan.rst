@@ -383,9 +383,8 @@ only for simulation to check the design (79 points). Every other exclusion is a 
 lines in ``dv/coverage/exclusions.txt`` with its reason beside it. The testbench has no
 cover points yet, so user coverage is not collected.
 
-The figures below were measured with ``make coverage`` over the 54 top-level tests, which
-all passed. The target took 5 min 51 s on the shared eight-core machine, of which the
-build took about 3 min 45 s.
+The figures below were measured with ``make coverage`` over the 103 runs of the top-level
+test list, with every test that is not a listed known issue passing.
 
 .. list-table::
    :header-rows: 1
@@ -394,31 +393,38 @@ build took about 3 min 45 s.
      - Lines
      - Branches
    * - ``rtl/alloc``
-     - 73.6% (81 of 110)
-     - 65.8% (171 of 260)
+     - 94.5% (104 of 110)
+     - 90.4% (235 of 260)
    * - ``rtl/common``
-     - 100.0% (64 of 64)
-     - 99.0% (204 of 206)
+     - 100.0% (88 of 88)
+     - 100.0% (298 of 298)
    * - ``rtl/csr``
-     - 96.0% (119 of 124)
-     - 91.9% (114 of 124)
+     - 96.0% (120 of 125)
+     - 93.5% (116 of 124)
    * - ``rtl/host``
-     - 98.3% (289 of 294)
-     - 95.9% (349 of 364)
+     - 98.8% (325 of 329)
+     - 98.4% (421 of 428)
+   * - ``rtl/lz4dec``
+     - 82.6% (100 of 121)
+     - 95.7% (157 of 164)
+   * - ``rtl/lz4enc``
+     - 99.3% (151 of 152)
+     - 99.5% (207 of 208)
    * - ``rtl/mem``
-     - 97.6% (41 of 42)
-     - 89.2% (107 of 120)
+     - 100.0% (37 of 37)
+     - 99.1% (105 of 106)
    * - ``rtl/meta``
      - 95.5% (107 of 112)
-     - 94.5% (121 of 128)
+     - 98.4% (126 of 128)
    * - ``rtl/migrate``
-     - 87.8% (36 of 41)
-     - 97.1% (68 of 70)
+     - 82.9% (592 of 714)
+     - 86.2% (695 of 806)
+   * - ``rtl/policy``
+     - 100.0% (87 of 87)
+     - 100.0% (84 of 84)
    * - total
-     - 93.6% (737 of 787)
-     - 89.2% (1,134 of 1,272)
+     - 91.3% (1,711 of 1,875)
+     - 93.8% (2,444 of 2,606)
 
-Most of the points missed in ``rtl/alloc`` belong to the five extent pools, which allocate,
-free, spill and refill only once demotion is connected. The misses in ``rtl/mem`` are
-mostly in the split of a burst that crosses 4 KB and in the bandwidth cap, and those in
-``rtl/migrate`` are the promotion and demotion kinds, which are not yet connected.
+The points missed in ``rtl/migrate`` and ``rtl/lz4dec`` have not yet been sorted by cause.
+The unit testbenches are not counted.

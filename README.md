@@ -130,7 +130,8 @@ from Debian's `rumur`.
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
-COVERAGE_ROWS
+| line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
 The synthesis figures come from the hot-tier block as it stood before this round of work
@@ -179,4 +180,5 @@ rate counts decode cycles from job start to the last output line of a block.
   record of their own.
 - The testbench has no cover points of the test plan yet, so user coverage is not
   collected.
-COVERAGE_ISSUE
+- Coverage of `rtl/migrate` (82.9% of lines, 86.2% of branches) and of the lines of
+  `rtl/lz4dec` (82.6%) misses 90%, although the totals pass.
