@@ -124,7 +124,7 @@ from Debian's `rumur`.
 | cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
 | the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
 | the same, block of 113 short sequences, and block of bare 4-byte matches | at most 160 cycles | 130, 138 | `make test` (cold_latency, cold_latency_match4) |
-| decompressor output rate per corpus block, decode cycles only | 16 B per cycle | 13.4 to 14.2 (12.4 on bare 4-byte matches) | `make test` (unit lz4_dec) |
+| decompressor output rate per block, from last input beat to last line | 16 B per cycle | 13.4 to 14.2 (12.4 on bare 4-byte matches) | `make test` (unit lz4_dec) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
@@ -134,7 +134,7 @@ from Debian's `rumur`.
 | branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
-The synthesis figures come from the hot-tier block as it stood before this round of work
+The synthesis figures come from an earlier tree of the block
 (without the LZ4 units, the policy unit, the copy unit and the port changes), with every
 RAM over 4,096 bits on ASAP7 macros. They were taken before placement on data pins only.
 The cold tier has not been synthesized inside `bic_top`. The compressor alone synthesized
@@ -142,7 +142,7 @@ to 96,110 cells with +1,582 ps before placement, and the copy unit alone to 3,33
 +1,698 ps, in runs of the same flow on their own file lists.
 
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
-rate counts decode cycles from job start to the last output line of a block.
+rate counts every cycle from the last input beat of a block to its last output line.
 
 ## Known issues
 
@@ -155,6 +155,10 @@ rate counts decode cycles from job start to the last output line of a block.
 - `demote_small_hot` expects OKAY for writes that promote pages back with only 16 frames,
   where the block may refuse a promotion with SLVERR because no frame is free. The test's
   expectation has not been checked against the free count.
+- The decompressor produces 12.4 bytes per cycle on a block of bare 4-byte matches against
+  16, because two matches in one window often need the same history bank of both read
+  ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
+  block. The cold read target is met on both (`cold_latency_match4`, 138 cycles).
 - Single-beat hot writes queued back to back add 7 cycles over the DRAM latency after the
   first one, against the 6-cycle target (`write_queue_latency`).
 - Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
