@@ -199,14 +199,13 @@ error log and the 48-bit statistics counters are in ``bic_csr_log``.
 Size by unit
 ------------
 
-``make size`` reads the design as the synthesis flow does, with the macros as black boxes,
-maps it to generic gates without technology mapping and counts each unit of ``bic_top``
-with everything below it. Cells are the generic two-input gates and multiplexers, flops
-are flop bits, and macros are the RAM macros behind the wrappers. The generic count is
-larger than the ASAP7 cell count of the flow, which was 385,383 cells for a slightly older
-tree. A hierarchical run of the flow (``make synth SYNTH_HIERARCHICAL=1``) was started on
-this tree and had not finished the technology mapping of the metadata cache when the
-figures were written, so the flow's per-unit cell counts are not given.
+The table gives the ASAP7 cells, flops and RAM macros of each unit of ``bic_top``, with
+everything below it, from the synthesis report of ``make synth SYNTH_HIERARCHICAL=1``. It
+was run on the tree before the AR ingress register, the write stream split and the shared
+memory port split were added, which change the host port and the memory port by a few
+hundred flops. The whole block came to 480,470 cells (81,041 um2) with a worst setup slack
+of +944.6 ps before placement. ``make size`` gives the same split for the current tree in
+generic gates, without technology mapping.
 
 .. list-table::
    :header-rows: 1
@@ -218,52 +217,52 @@ figures were written, so the flow's per-unit cell counts are not given.
      - Macros
    * - host port
      - ``bic_host_port``
-     - 181,776
-     - 23,497
+     - 223,306
+     - 23,412
      - 17
-   * - space allocator
-     - ``bic_alloc``
-     - 148,632
-     - 7,087
-     - 0
    * - metadata cache
      - ``bic_meta_cache``
-     - 71,479
-     - 19,333
+     - 120,515
+     - 19,324
      - 28
+   * - space allocator
+     - ``bic_alloc``
+     - 66,745
+     - 7,071
+     - 0
    * - memory port
      - ``bic_mem_port``
-     - 43,191
-     - 6,342
+     - 40,012
+     - 6,274
      - 0
    * - register block
      - ``bic_csr``
-     - 23,574
-     - 2,874
+     - 23,557
+     - 2,868
      - 0
    * - migration engine
      - ``bic_migrate``
-     - 8,884
-     - 799
+     - 6,296
+     - 790
      - 0
    * - whole block
      - ``bic_top``
-     - 477,624
-     - 59,932
+     - 480,470
+     - 59,739
      - 45
 
-The host port is large because of the hazard table (99,277 cells). It keeps the page, line
-range, direction and age of all 128 tags in flops and compares each of them with every
-request in stage 1, and every field has its own write multiplexer. The read half adds its
-64-entry tag table, which is read at several tags in every cycle (20,622 cells).
+The host port is large because of the hazard table (99,277 generic gates). It keeps the
+page, line range, direction and age of all 128 tags in flops and compares each of them
+with every request in stage 1, and every field has its own write multiplexer. The read half adds its
+64-entry tag table, which is read at several tags in every cycle.
 
-Each of the six allocator pools (about 23,600 cells) caches 32 pointers of 27 bits in
-flops. A refill writes 16 of them at once from a memory line and allocation reads one at
-a moving position, so 20,431 of its cells are multiplexers on 864 flop bits.
+Each of the six allocator pools caches 32 pointers of 27 bits in flops. A refill writes 16
+of them at once from a memory line and allocation reads one at a moving position, so
+before mapping 20,431 of the 23,586 gates of a pool are multiplexers on 864 flop bits.
 
 The metadata cache holds the valid, dirty, pin and pending bits of all 2,048 entries in
 flops (about 12,700 bits in the cache module alone). A lookup reads the bits of one set
-of 512 through wide multiplexers, which account for 30,928 cells.
+of 512 through wide multiplexers, which account for 30,928 generic gates.
 
 Cold tier connections
 ---------------------
