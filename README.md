@@ -175,6 +175,9 @@ rate counts every cycle from the last input beat of a block to its last output l
   urgency input was registered had a worst setup slack of -52 ps before placement, on a
   path from that input through the window planner. The registered version has not been
   synthesized.
+- The three largest units keep their state in flops: the hazard table of the host port
+  (128 entries compared with every request), the per-entry state bits of the metadata
+  cache and the pointer caches of the allocator. None of them has been moved into RAM.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
