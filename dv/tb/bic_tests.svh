@@ -280,6 +280,8 @@ class bic_test;
         bit known;
         run_cold(name, known);
         if (!known) run_mig(name, known);
+        if (!known) run_regs(name, known);
+        if (!known) run_space(name, known);
         if (!known) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -2352,4 +2354,6 @@ class bic_test;
 
   `include "bic_tests_cold.svh"
   `include "bic_tests_mig.svh"
+  `include "bic_tests_regs.svh"
+  `include "bic_tests_space.svh"
 endclass
