@@ -227,6 +227,188 @@ Review findings and targets
 ``parked_throughput`` and ``write_queue_latency`` print ``MEASURE`` lines. A figure below
 its target fails the test.
 
+Registers, errors and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Expected values in these tests come from the reset values and rules of the specification,
+from the model's flat memory and free count, and from the block lengths that liblz4 gave the
+preloaded cold pages. The extent lengths of a page demoted by the block are used only after
+the image check has decoded the extent with liblz4 to the page's data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is checked
+     - Review findings
+   * - ``regs_map``
+     - All 1,024 word addresses read out of reset: the 111 mapped ones give their reset
+       value without PSLVERR, the others PSLVERR and zero. Ones written to every unmapped
+       address and every read-only register change nothing and raise no interrupt.
+       ``FREE_COUNT`` equals ``POOL_COUNT`` after INIT with ``STACK_DEPTH`` zero, and equals
+       ``STACK_DEPTH + CACHED + POOL_COUNT - BUMP`` and the model's count after fills.
+     - 
+   * - ``layout_lock``
+     - While INIT clears 256 KB of metadata, writes to every layout register are ignored,
+       ``THRESH`` and ``EPOCH_LEN`` are taken, and setting ``CTRL.ENABLE`` is refused with
+       ``CMD_REFUSED`` and ID bit 2. INIT then succeeds with the held layout. Layout writes
+       are ignored while ENABLE is set and taken while it is clear.
+     - L4
+   * - ``init_mem_error``
+     - INIT with an extent pool past the end of DRAM (``INIT_CFG`` mask bit 5), with two
+       failed checks at once (mask 0x9), and with a BRESP error on the metadata clear
+       (``INIT_MEM_ERR``, mask bit 15): ``INITIALIZED`` stays clear, one record,
+       ``CMD_DONE`` and ``ERROR`` raised, ENABLE refused, requests rejected with
+       ``DISABLED``. A good INIT clears both error bits.
+     - 
+   * - ``irq_decode``
+     - A read of a broken block raises ``DECODE`` and ``ERROR``, and ``DECODE`` drives
+       ``o_irq`` for every enable value and clears on a write of 1.
+     - S3
+   * - ``mig_mem_error``
+     - A zero-page fill whose frame write fails and a write-triggered promotion whose extent
+       read fails: the write gets SLVERR, two ``MIG_MEM`` records (the migration's with the
+       page address and a slot below 8, the write's with its own address and ID),
+       ``ERROR`` only, counter 13 up by one, the frame returned, the page unchanged, and a
+       later write succeeds.
+     - L2
+   * - ``fatal_wb_record``
+     - The ``FATAL_WB`` record of a failed write-back carries ID 0 and the DRAM address of
+       the metadata line, then requests in the fatal state and INIT.
+     - L5
+   * - ``fatal_stops_migration``
+     - A write-back error with ``FATAL`` masked leaves ``o_irq`` low until it is enabled.
+       With every page eligible for demotion and a promotion threshold of 1, no fill,
+       promotion or demotion is committed in 30,000 cycles and the free count stays, while
+       every request gets SLVERR with ``FATAL_STATE``. An INIT that fails its layout check
+       clears ``STATUS.FATAL``, after which requests are rejected with ``DISABLED``.
+       Demotions run again after a good INIT.
+     - L5
+   * - ``wm_high_stop``
+     - With free frames one below ``FRAME_LOW_WM`` and ``FRAME_HIGH_WM`` three above it,
+       demotions stop with at least ``FRAME_HIGH_WM`` and at most eight more frames free,
+       none start in 20,000 cycles between the watermarks, and fills that take the count
+       below ``FRAME_LOW_WM`` start them again.
+     - 
+   * - ``stats_codec_read`` (two seeds)
+     - Cold reads of one line in each block, across two blocks, a WRAP and the whole page,
+       on every corpus page: counter 17 grows by the beats that hold each block covered and
+       counter 18 by 16 per block. A write to a cold page adds the beats of all four blocks
+       and 64 lines, and counts once in counter 5. Counters 15 and 16 stay zero.
+     - 
+   * - ``stats_codec_demote``
+     - Nine pages of every corpus and a page of two raw and two zero blocks, demoted once:
+       counter 15 grows by 64 per page compressed, counter 16 by the 64-byte lines of every
+       extent written, and counter 11 by the pages that left the hot tier. A promotion of one
+       of them adds the beats of its four blocks and 64 lines.
+     - 
+
+Each register field, interrupt and error cause and statistics counter of the specification
+is checked by the tests below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or case
+     - Tests
+   * - reset values, unmapped addresses, read-only writes
+     - ``regs_map``, ``regs_access``
+   * - field widths and byte strobes
+     - ``regs_access``
+   * - ``CTRL.ENABLE``
+     - ``enable_edge``, ``cmd_while_busy``, ``reject_order``, ``regs_access``,
+       ``init_bad_layout``, ``layout_lock``
+   * - ``CMD.INIT``, ``CMD.FLUSH``
+     - ``regs_access``, ``cmd_while_busy``, ``cmd_refused_inflight``, ``irq_causes``
+   * - ``STATUS.IDLE``
+     - ``cmd_while_busy``, ``cmd_refused_inflight``
+   * - ``STATUS.INITIALIZED``, ``INIT_BUSY``, ``INIT_CFG_ERR``
+     - ``init_bad_layout``, ``init_mem_error``, ``layout_lock``
+   * - ``STATUS.INIT_MEM_ERR``
+     - ``init_mem_error``
+   * - ``STATUS.FLUSH_BUSY``
+     - the FLUSH at the end of every test
+   * - ``STATUS.FATAL``
+     - ``fatal_wb``, ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``,
+       ``fatal_stops_migration``
+   * - layout registers held while enabled or busy
+     - ``regs_access``, ``layout_lock``
+   * - ``HOST_PAGES``, ``DRAM_PAGES`` and their limits
+     - ``init_bad_layout``, ``init_mem_error``, ``err_burst``, ``demote_one_mb``
+   * - ``META_BASE``, ``POOL_BASE``, ``POOL_COUNT``, ``STACK_BASE``
+     - ``init_bad_layout``, ``init_mem_error``, ``mem_split``, the image check
+   * - ``FRAME_RESERVE``
+     - ``frame_exhaust``, ``irq_causes``, ``cold_promote_reserve``, ``policy_promote``
+   * - ``FRAME_LOW_WM``
+     - ``demote_limits``, ``policy_promote``, ``wm_high_stop``
+   * - ``FRAME_HIGH_WM``
+     - ``wm_high_stop``
+   * - ``EXT_LOW_WM``
+     - ``demote_ext_full``, ``demote_limits``
+   * - ``EPOCH_LEN``
+     - ``epoch_stamp``, ``epoch_idle``, ``epoch_wrap``, ``hot_count_once``
+   * - ``THRESH``
+     - ``policy_promote``, ``demote_limits``, ``mig_race``
+   * - ``CAP``, ``CAP_INTERVAL``
+     - ``cap_zero``, ``cap_unlimited``, ``demote_cap``, ``cold_promote_cap``
+   * - ``FREE_COUNT``, ``STACK_DEPTH``, ``BUMP``, ``CACHED``
+     - ``regs_map``, ``zero_two_writes``, ``frame_exhaust``, the ownership walk
+   * - ``STAT_LO`` clear, ``STAT_HI``
+     - ``err_log``, ``stats_basic``, ``stats_codec_read``
+   * - ``ERR_COUNT``, ``OVERFLOW``, ``ERR_CLEAR``
+     - ``err_log``, ``err_storm_ids``
+   * - first and last record
+     - ``err_log``, ``err_storm_ids``, ``meta_invalid``, ``meta_fill_error``
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - ``irq_causes`` (``ALLOC_FAIL``, ``ERROR``, ``CMD_DONE``, ``FATAL``), ``irq_decode``
+   * - ``BURST``, ``RANGE``
+     - ``err_burst``, ``reject_order``, ``narrow_long``, ``err_log``, ``err_storm_ids``
+   * - ``DISABLED``
+     - ``cmd_while_busy``, ``reject_order``, ``reset_first_cycle``, ``init_bad_layout``
+   * - ``META``, ``META_FILL``
+     - ``meta_invalid``, ``meta_fill_error``, ``err_storm_ids``
+   * - ``HOST_MEM``
+     - ``mem_error``, ``err_storm_ids``
+   * - ``STREAM``
+     - ``cold_stream_error``, ``cold_promote_corrupt``, ``irq_decode``
+   * - ``ALLOC``
+     - ``frame_exhaust``, ``irq_causes``, ``cold_promote_reserve``
+   * - ``CMD_REFUSED``
+     - ``cmd_while_busy``, ``cmd_refused_inflight``, ``regs_access``, ``init_bad_layout``,
+       ``layout_lock``
+   * - ``INIT_CFG``
+     - ``init_bad_layout``, ``init_mem_error``
+   * - ``MIG_MEM``
+     - ``mig_mem_error``
+   * - ``FATAL_WB``, ``FATAL_SPILL``, ``FATAL_REFILL``
+     - ``fatal_wb``, ``irq_causes``, ``fatal_wb_record``, ``fatal_stops_migration``,
+       ``fatal_spill``, ``fatal_refill``
+   * - ``FATAL_STATE``
+     - ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``, ``fatal_stops_migration``
+   * - counters 0, 1, 3, 4, 6 to 9, 14
+     - ``stats_basic``, ``frame_exhaust``
+   * - counters 2, 5, 10
+     - ``cold_read_corpus``, ``cold_promote_write``, ``stats_codec_read``
+   * - counters 11, 12
+     - ``stats_codec_demote``, ``mig_race``, ``demote_write_mid``
+   * - counter 13
+     - ``stats_basic``, ``cold_promote_corrupt``, ``mig_mem_error``
+   * - counters 15 to 18
+     - ``stats_codec_read``, ``stats_codec_demote``
+   * - counter 19
+     - ``cold_stream_error``
+   * - counter 20
+     - ``demote_cap``
+   * - counter 21
+     - ``err_burst``, ``err_log``, ``fatal_spill``, ``fatal_refill``
+
+Three rules are not checked. ``CAP_INTERVAL`` of 0 is not written by any test. The high
+bits of a statistics counter, their latch in ``STAT_HI`` and the 48-bit wrap are never
+reached in simulation, so ``STAT_HI`` is only seen as zero. An ``ERR_CLEAR`` in the cycle of
+an error has no test, because the cycle in which an error is logged cannot be seen at the
+ports.
+
 Demotion and policy
 ~~~~~~~~~~~~~~~~~~~
 
