@@ -253,7 +253,8 @@ the image check has decoded the extent with liblz4 to the page's data.
      - While INIT clears 256 KB of metadata, writes to every layout register are ignored,
        ``THRESH`` and ``EPOCH_LEN`` are taken, and setting ``CTRL.ENABLE`` is refused with
        ``CMD_REFUSED`` and ID bit 2. INIT then succeeds with the held layout. Layout writes
-       are ignored while ENABLE is set and taken while it is clear.
+       are ignored while ENABLE is set and taken while it is clear. A FLUSH written during
+       INIT is refused.
      - L4
    * - ``init_mem_error``
      - INIT with an extent pool past the end of DRAM (``INIT_CFG`` mask bit 5), with two
@@ -273,6 +274,12 @@ the image check has decoded the extent with liblz4 to the page's data.
        ``ERROR`` only, counter 13 up by one, the frame returned, the page unchanged, and a
        later write succeeds.
      - L2
+   * - ``cold_fetch_error``
+     - A host cold read whose extent fetch fails on a beat inside block 1: SLVERR, one
+       ``HOST_MEM`` record with the request's ID and first line, ``ERROR`` only, counter 19
+       unchanged. Reads of blocks 0 and 2 still succeed, and a whole-page read returns
+       SLVERR on every beat of block 1.
+     - 
    * - ``fatal_wb_record``
      - The ``FATAL_WB`` record of a failed write-back carries ID 0 and the DRAM address of
        the metadata line, then requests in the fatal state and INIT.
@@ -285,6 +292,11 @@ the image check has decoded the extent with liblz4 to the page's data.
        clears ``STATUS.FATAL``, after which requests are rejected with ``DISABLED``.
        Demotions run again after a good INIT.
      - L5
+   * - ``demote_gates``
+     - With ENABLE clear and every page eligible, no demotion or promotion starts in 30,000
+       cycles. After ENABLE is set with ``CAP.BEATS`` 1 and ``CAP_INTERVAL`` 0, all eight
+       text pages are demoted and counter 20 stays within one beat per cycle plus 128.
+     - L3
    * - ``wm_high_stop``
      - With free frames one below ``FRAME_LOW_WM`` and ``FRAME_HIGH_WM`` three above it,
        demotions stop with at least ``FRAME_HIGH_WM`` and at most eight more frames free,
@@ -318,7 +330,7 @@ is checked by the tests below.
      - ``regs_access``
    * - ``CTRL.ENABLE``
      - ``enable_edge``, ``cmd_while_busy``, ``reject_order``, ``regs_access``,
-       ``init_bad_layout``, ``layout_lock``
+       ``init_bad_layout``, ``layout_lock``, ``demote_gates``
    * - ``CMD.INIT``, ``CMD.FLUSH``
      - ``regs_access``, ``cmd_while_busy``, ``cmd_refused_inflight``, ``irq_causes``
    * - ``STATUS.IDLE``
@@ -351,7 +363,7 @@ is checked by the tests below.
    * - ``THRESH``
      - ``policy_promote``, ``demote_limits``, ``mig_race``
    * - ``CAP``, ``CAP_INTERVAL``
-     - ``cap_zero``, ``cap_unlimited``, ``demote_cap``, ``cold_promote_cap``
+     - ``cap_zero``, ``cap_unlimited``, ``demote_cap``, ``cold_promote_cap``, ``demote_gates``
    * - ``FREE_COUNT``, ``STACK_DEPTH``, ``BUMP``, ``CACHED``
      - ``regs_map``, ``zero_two_writes``, ``frame_exhaust``, the ownership walk
    * - ``STAT_LO`` clear, ``STAT_HI``
@@ -369,7 +381,7 @@ is checked by the tests below.
    * - ``META``, ``META_FILL``
      - ``meta_invalid``, ``meta_fill_error``, ``err_storm_ids``
    * - ``HOST_MEM``
-     - ``mem_error``, ``err_storm_ids``
+     - ``mem_error``, ``err_storm_ids``, ``cold_fetch_error``
    * - ``STREAM``
      - ``cold_stream_error``, ``cold_promote_corrupt``, ``irq_decode``
    * - ``ALLOC``
@@ -397,17 +409,16 @@ is checked by the tests below.
    * - counters 15 to 18
      - ``stats_codec_read``, ``stats_codec_demote``
    * - counter 19
-     - ``cold_stream_error``
+     - ``cold_stream_error``, ``cold_fetch_error``
    * - counter 20
-     - ``demote_cap``
+     - ``demote_cap``, ``demote_gates``
    * - counter 21
      - ``err_burst``, ``err_log``, ``fatal_spill``, ``fatal_refill``
 
-Three rules are not checked. ``CAP_INTERVAL`` of 0 is not written by any test. The high
-bits of a statistics counter, their latch in ``STAT_HI`` and the 48-bit wrap are never
-reached in simulation, so ``STAT_HI`` is only seen as zero. An ``ERR_CLEAR`` in the cycle of
-an error has no test, because the cycle in which an error is logged cannot be seen at the
-ports.
+Two rules are not checked. The high bits of a statistics counter, their latch in
+``STAT_HI`` and the 48-bit wrap are never reached in simulation, so ``STAT_HI`` is only
+seen as zero. An ``ERR_CLEAR`` in the cycle of an error has no test, because the cycle in
+which an error is logged cannot be seen at the ports.
 
 Demotion and policy
 ~~~~~~~~~~~~~~~~~~~

@@ -7,9 +7,11 @@
       "init_mem_error": init_mem_error();
       "irq_decode": irq_decode();
       "mig_mem_error": mig_mem_error();
+      "cold_fetch_error": cold_fetch_error();
       "fatal_wb_record": fatal_wb_record();
       "fatal_stops_migration": fatal_stops_migration();
       "wm_high_stop": wm_high_stop();
+      "demote_gates": demote_gates();
       "stats_codec_read": stats_codec_read();
       "stats_codec_demote": stats_codec_demote();
       default: found = 0;
@@ -20,6 +22,7 @@
   localparam int STAT_ENC_OUT = 16;
   localparam int STAT_DEC_IN = 17;
   localparam int STAT_DEC_OUT = 18;
+  localparam int STAT_MIG_BEATS = 20;
   localparam int INIT_CFG_POOL = 5;
   localparam int INIT_CFG_CLEAR = 15;
 
@@ -151,14 +154,17 @@
     apb.write(REG_THRESH, 32'h0000_2a15);
     apb.write(REG_EPOCH_LEN, 32'd777);
     apb.write(REG_CTRL, 1);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
     apb.read(REG_STATUS, status);
     if (!status[ST_INIT_BUSY]) tb_error("INIT finished before the register writes were checked");
+    if (status[ST_FLUSH_BUSY]) tb_error("FLUSH accepted while INIT runs");
     foreach (locked[i]) expect_reg(locked[i], '1, held[i], "layout register written during INIT");
     expect_reg(REG_THRESH, '1, 32'h0000_2a15, "THRESH written during INIT");
     expect_reg(REG_EPOCH_LEN, '1, 777, "EPOCH_LEN written during INIT");
     expect_reg(REG_CTRL, '1, 0, "CTRL.ENABLE written during INIT");
-    expect_error_count(1, 0, "ENABLE written during INIT");
-    expect_record(1, CAUSE_CMD_REFUSED, 32'(1) << REFUSED_ENABLE, 0, "ENABLE written during INIT", 0);
+    expect_error_count(2, 0, "ENABLE and FLUSH written during INIT");
+    expect_record(0, CAUSE_CMD_REFUSED, 32'(1) << REFUSED_ENABLE, 0, "ENABLE written during INIT", 0);
+    expect_record(1, CAUSE_CMD_REFUSED, 32'(1) << CMD_FLUSH, 0, "FLUSH written during INIT", 0);
     for (int i = 0; i < 40000 && !completed; i += 16) begin
       apb.read(REG_IRQ_STATUS, data);
       completed = data[IRQ_CMD_DONE];
@@ -332,6 +338,56 @@
     env.flush_and_check();
   endtask
 
+  // a host cold read whose fetch fails on a beat that holds block 1 alone
+  task automatic cold_fetch_error();
+    longint unsigned page;
+    bit [127:0] entry;
+    longint unsigned start;
+    longint unsigned decode_errors;
+    host_txn txn;
+    cold_start(1024, 64, 48);
+    preload_corpora(100, 7);
+    quiet_knobs();
+    page = cold_pages[3];
+    entry = env.read_entry(page);
+    start = longint'(entry[34:8]) * 512 + longint'(entry[50:40]);
+    if (block_beats(entry, 1) < 3) begin
+      tb_error($sformatf("testbench: block 1 of page %0d spans %0d beats", page, block_beats(entry, 1)));
+      return;
+    end
+    read_stat(STAT_DECODE_ERROR, decode_errors);
+    mem.inject_read_error((start & ~64'h3f) + 64, 64);
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    txn = make_read(line_addr(page, 21) | 38'h7, 0, BURST_INCR, 12);
+    txn.force_error = 1;
+    host.submit(txn);
+    wait_txn(txn);
+    check_txn_resp(txn, RESP_SLVERR, "cold read with a failed fetch");
+    env.wait_cycles(10);
+    expect_error_count(1, 0, "cold read with a failed fetch");
+    expect_record(1, CAUSE_HOST_MEM, 12, line_addr(page, 21), "cold read with a failed fetch");
+    irq_status_expect(5'h1f, 5'h02, "cold read with a failed fetch");
+    expect_stat(STAT_DECODE_ERROR, decode_errors, 0, 0, "cold read with a failed fetch");
+
+    // blocks 0 and 2 do not need the failed beat, and every beat of block 1 does
+    read_now(line_addr(page, 3), 3, BURST_INCR, 12);
+    read_now(line_addr(page, 40), 7, BURST_WRAP, 12);
+    txn = make_read(line_addr(page, 0), 63, BURST_INCR, 13);
+    txn.allow_error = 1;
+    host.submit(txn);
+    wait_txn(txn);
+    tb_note($sformatf("whole-page read with a failed fetch in block 1: %0d of 64 beats SLVERR",
+                      txn.resp_seen.sum() with (int'(item != RESP_OKAY))));
+    foreach (txn.resp_seen[i])
+      if (i >= 16 && i < 32 && txn.resp_seen[i] != RESP_SLVERR)
+        tb_error($sformatf("whole-page read with a failed fetch in block 1: beat %0d response %0d", i,
+                           txn.resp_seen[i]));
+    mem.clear_errors();
+    read_now(line_addr(page, 16), 15, BURST_INCR, 13);
+    env.flush_and_check();
+  endtask
+
   // fatal state
 
   // a dirty entry evicted from its set while the write-back of its line fails; returns the line
@@ -441,6 +497,43 @@
     demotion_settle(count_base, moved);
     demotion_off();
     if (moved == 0) tb_error("no demotion after INIT left the fatal state");
+    read_every_line(demote_pages);
+    ownership_check("end of test");
+  endtask
+
+  // No migration starts while ENABLE is clear. A CAP_INTERVAL of 0 acts as 1, so a cap of one beat per interval
+  // lets the demotions of eight pages through, far more than the bucket's 128 tokens.
+  task automatic demote_gates();
+    longint unsigned count_base;
+    longint unsigned beats_base;
+    longint unsigned beats;
+    longint unsigned moved;
+    longint start_cycle;
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 8; i++) write_corpus_page(40 + i, CORPUS_TEXT, 1800 + i);
+    ownership_check("before demotion", 0);
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    env.wait_cycles(30000);
+    expect_stat(STAT_DEMOTE, count_base, 0, 0, "demotions while disabled");
+    expect_stat(STAT_PROMOTE, 0, 0, 0, "promotions while disabled");
+
+    apb.write(REG_CAP, 1);
+    apb.write(REG_CAP_INTERVAL, 0);
+    expect_reg(REG_CAP_INTERVAL, '1, 0, "CAP_INTERVAL written with 0");
+    read_stat(STAT_MIG_BEATS, beats_base);
+    start_cycle = cycle;
+    env.set_enable(1);
+    demotion_settle(count_base, moved);
+    read_stat(STAT_MIG_BEATS, beats);
+    demotion_off();
+    tb_note($sformatf("CAP_INTERVAL 0: %0d demotions and %0d migration beats in %0d cycles", moved, beats - beats_base,
+                      cycle - start_cycle));
+    if (moved < 8) tb_error($sformatf("%0d of 8 text pages demoted with a cap of one beat per cycle", moved));
+    if (beats - beats_base > 128 + (cycle - start_cycle + 1))
+      tb_error("migration beats exceed one per cycle with a CAP_INTERVAL of 0");
+    apb.write(REG_CAP, 32'h8000_0000);
+    apb.write(REG_CAP_INTERVAL, 1);
     read_every_line(demote_pages);
     ownership_check("end of test");
   endtask
