@@ -249,6 +249,12 @@ the image check has decoded the extent with liblz4 to the page's data.
        ``FREE_COUNT`` equals ``POOL_COUNT`` after INIT with ``STACK_DEPTH`` zero, and equals
        ``STACK_DEPTH + CACHED + POOL_COUNT - BUMP`` and the model's count after fills.
      - 
+   * - ``err_clear_stream``
+     - Sixteen streams of 200 out-of-range reads, one a cycle on IDs 0 to 199, with
+       ``ERR_CLEAR`` one cycle later in each stream. The last record is request 199, and
+       ``ERR_COUNT`` equals the requests from the first record to the last, so an error
+       arriving with the clear is never half kept.
+     - 
    * - ``layout_lock``
      - While INIT clears 256 KB of metadata, writes to every layout register are ignored,
        ``THRESH`` and ``EPOCH_LEN`` are taken, and setting ``CTRL.ENABLE`` is refused with
@@ -284,8 +290,8 @@ the image check has decoded the extent with liblz4 to the page's data.
      - The ``FATAL_WB`` record of a failed write-back carries ID 0 and the DRAM address of
        the metadata line, then requests in the fatal state and INIT.
      - L5
-   * - ``fatal_stops_migration``
-     - A write-back error with ``FATAL`` masked leaves ``o_irq`` low until it is enabled.
+   * - ``fatal_stops_migration``, ``fatal_spill_stops_migration``
+     - A write-back error (or a spill error at FLUSH) with ``FATAL`` masked leaves ``o_irq`` low until it is enabled.
        With every page eligible for demotion and a promotion threshold of 1, no fill,
        promotion or demotion is committed in 30,000 cycles and the free count stays, while
        every request gets SLVERR with ``FATAL_STATE``. An INIT that fails its layout check
@@ -343,7 +349,7 @@ is checked by the tests below.
      - the FLUSH at the end of every test
    * - ``STATUS.FATAL``
      - ``fatal_wb``, ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``,
-       ``fatal_stops_migration``
+       ``fatal_stops_migration``, ``fatal_spill_stops_migration``
    * - layout registers held while enabled or busy
      - ``regs_access``, ``layout_lock``
    * - ``HOST_PAGES``, ``DRAM_PAGES`` and their limits
@@ -369,7 +375,7 @@ is checked by the tests below.
    * - ``STAT_LO`` clear, ``STAT_HI``
      - ``err_log``, ``stats_basic``, ``stats_codec_read``
    * - ``ERR_COUNT``, ``OVERFLOW``, ``ERR_CLEAR``
-     - ``err_log``, ``err_storm_ids``
+     - ``err_log``, ``err_storm_ids``, ``err_clear_stream``
    * - first and last record
      - ``err_log``, ``err_storm_ids``, ``meta_invalid``, ``meta_fill_error``
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
@@ -395,9 +401,10 @@ is checked by the tests below.
      - ``mig_mem_error``
    * - ``FATAL_WB``, ``FATAL_SPILL``, ``FATAL_REFILL``
      - ``fatal_wb``, ``irq_causes``, ``fatal_wb_record``, ``fatal_stops_migration``,
-       ``fatal_spill``, ``fatal_refill``
+       ``fatal_spill``, ``fatal_spill_stops_migration``, ``fatal_refill``
    * - ``FATAL_STATE``
-     - ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``, ``fatal_stops_migration``
+     - ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``, ``fatal_stops_migration``,
+       ``fatal_spill_stops_migration``
    * - counters 0, 1, 3, 4, 6 to 9, 14
      - ``stats_basic``, ``frame_exhaust``
    * - counters 2, 5, 10
@@ -415,10 +422,11 @@ is checked by the tests below.
    * - counter 21
      - ``err_burst``, ``err_log``, ``fatal_spill``, ``fatal_refill``
 
-Two rules are not checked. The high bits of a statistics counter, their latch in
-``STAT_HI`` and the 48-bit wrap are never reached in simulation, so ``STAT_HI`` is only
-seen as zero. An ``ERR_CLEAR`` in the cycle of an error has no test, because the cycle in
-which an error is logged cannot be seen at the ports.
+The high bits of a statistics counter, their latch in ``STAT_HI`` and the 48-bit wrap are
+never reached in simulation, so ``STAT_HI`` is only seen as zero. The cycle in which an
+error is logged cannot be seen at the ports, so ``err_clear_stream`` checks that a clear
+keeps every error whole but cannot tell a kept error of the clear's own cycle from one
+logged the cycle before.
 
 Demotion and policy
 ~~~~~~~~~~~~~~~~~~~

@@ -3,13 +3,15 @@
     found = 1;
     case (name)
       "regs_map": regs_map();
+      "err_clear_stream": err_clear_stream();
       "layout_lock": layout_lock();
       "init_mem_error": init_mem_error();
       "irq_decode": irq_decode();
       "mig_mem_error": mig_mem_error();
       "cold_fetch_error": cold_fetch_error();
       "fatal_wb_record": fatal_wb_record();
-      "fatal_stops_migration": fatal_stops_migration();
+      "fatal_stops_migration": fatal_stops_migration(0);
+      "fatal_spill_stops_migration": fatal_stops_migration(1);
       "wm_high_stop": wm_high_stop();
       "demote_gates": demote_gates();
       "stats_codec_read": stats_codec_read();
@@ -388,6 +390,51 @@
     env.flush_and_check();
   endtask
 
+  // error log
+
+  // A stream of rejected reads, one a cycle, with ERR_CLEAR landing in its middle one cycle later on every trial.
+  // Whatever the cycle, the count must equal the requests from the first record to the last, so an error arriving
+  // with the clear is either kept whole or was logged before it.
+  task automatic err_clear_stream();
+    host_txn txns[$];
+    int cause[2];
+    int unsigned id[2];
+    bit [37:0] addr[2];
+    bit valid[2];
+    bit [31:0] count;
+    int unsigned first_seen[$];
+    layout.place(512, 32);
+    env.start();
+    quiet_knobs();
+    for (int trial = 0; trial < 16 && !stop_requested; trial++) begin
+      txns.delete();
+      for (int i = 0; i < 200; i++) begin
+        host_txn txn = make_read(line_addr(layout.host_pages + i, i % 64), 0, BURST_INCR, i);
+        txns.push_back(txn);
+        host.submit(txn);
+      end
+      env.wait_cycles(60 + trial);
+      apb.write(REG_ERR_CLEAR, 1);
+      env.wait_host_idle();
+      env.wait_cycles(10);
+      apb.read(REG_ERR_COUNT, count);
+      for (int last = 0; last < 2; last++) read_record(last, cause[last], id[last], addr[last], valid[last]);
+      first_seen.push_back(id[0]);
+      if (!valid[0] || !valid[1] || cause[0] != CAUSE_RANGE || cause[1] != CAUSE_RANGE || id[1] != 199 ||
+          addr[0] != line_addr(layout.host_pages + id[0], id[0] % 64) || addr[1] != txns[199].addr)
+        tb_error($sformatf("trial %0d: records valid %0d %0d cause %0d %0d id %0d %0d addr %h %h", trial, valid[0],
+                           valid[1], cause[0], cause[1], id[0], id[1], addr[0], addr[1]));
+      else if (id[0] == 0) tb_error($sformatf("trial %0d: the clear came before the stream", trial));
+      else if (count[15:0] != 200 - id[0])
+        tb_error($sformatf("trial %0d: ERR_COUNT %0d with request %0d the first record, expected %0d", trial,
+                           count[15:0], id[0], 200 - id[0]));
+    end
+    tb_note($sformatf("first record after the clear, per trial: %p", first_seen));
+    for (int i = 1; i < first_seen.size(); i++)
+      if (first_seen[i] < first_seen[i-1]) tb_error("a later clear left an earlier first record");
+    env.flush_and_check();
+  endtask
+
   // fatal state
 
   // a dirty entry evicted from its set while the write-back of its line fails; returns the line
@@ -429,10 +476,11 @@
     leave_fatal();
   endtask
 
-  // A write-back error with every page eligible for demotion: no migration runs until INIT, an INIT that fails
-  // still leaves the fatal state, and demotions run again after a good INIT.
-  task automatic fatal_stops_migration();
+  // A write-back or spill error with every page eligible for demotion: no migration runs until INIT, an INIT that
+  // fails still leaves the fatal state, and demotions run again after a good INIT.
+  task automatic fatal_stops_migration(bit spill);
     longint unsigned line;
+    bit [31:0] pool[4];
     longint unsigned counts_before[3];
     longint unsigned counts_after[3];
     longint unsigned count_base;
@@ -443,9 +491,30 @@
     host_txn txn;
     demote_start(4096, 64, 24);
     for (int i = 0; i < 8; i++) write_corpus_page(1 + i, CORPUS_TEXT, 1600 + i);
-    ownership_check("before the write-back error");
-    enter_fatal_wb(70, line);
-    expect_record(0, CAUSE_FATAL_WB, 0, 0, "write-back error", 0);
+    ownership_check("before the error");
+    if (spill) begin
+      // fills whose frame writes fail leave their frames in the pointer cache, and FLUSH spills them
+      abort_fills(100, 8);
+      read_pool(0, pool);
+      if (pool[3] == 0) tb_error("no free frame pointer is held on chip, so FLUSH has nothing to spill");
+      env.set_enable(0);
+      env.wait_status(ST_IDLE, 1);
+      line = longint'(layout.stack_base[0]) * 512;
+      mem.clear_failures();
+      mem.inject_write_error(line, longint'(layout.pool_count[0]) * 4);
+      apb.write(REG_ERR_CLEAR, 1);
+      apb.write(REG_IRQ_STATUS, 32'h1f);
+      apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_FATAL);
+      apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+      env.wait_status(ST_FLUSH_BUSY, 0);
+      env.wait_status(ST_IDLE, 1);
+      expect_fatal(CAUSE_FATAL_SPILL, line, longint'(layout.pool_count[0]) * 4, 1, "spill error");
+      mem.clear_errors();
+      env.set_enable(1);
+    end else begin
+      enter_fatal_wb(70, line);
+      expect_record(0, CAUSE_FATAL_WB, 0, 0, "write-back error", 0);
+    end
 
     read_stat(STAT_ZERO_FILL, counts_before[0]);
     read_stat(STAT_PROMOTE, counts_before[1]);
