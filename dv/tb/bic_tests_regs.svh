@@ -123,7 +123,7 @@
     env.flush_and_check();
   endtask
 
-  // layout registers hold their value while INIT runs and while ENABLE is set; other registers do not
+  // layout registers hold their value while INIT runs or ENABLE is set, and other registers take writes
   task automatic layout_lock();
     bit [11:0] locked[$];
     bit [31:0] held[$];
@@ -437,7 +437,7 @@
 
   // fatal state
 
-  // a dirty entry evicted from its set while the write-back of its line fails; returns the line
+  // a dirty entry evicted from its set while the write-back of its line fails (the line is returned)
   task automatic enter_fatal_wb(longint unsigned page, output longint unsigned line);
     host_txn txn;
     longint when;
