@@ -210,7 +210,8 @@ Responses
      - SLVERR, cause ``META``
      - SLVERR, cause ``META``
    * - memory error (RRESP or BRESP not OKAY) on the host data
-     - SLVERR on the beats concerned, cause ``HOST_MEM``
+     - SLVERR on the beats concerned, cause ``HOST_MEM`` (on a cold page, on every beat of
+       the burst, as for a stream error)
      - SLVERR, cause ``HOST_MEM``
    * - metadata fill error (RRESP not OKAY on the metadata line)
      - SLVERR, cause ``META_FILL``; the entry is not cached and a later access retries
@@ -403,6 +404,7 @@ FLUSH writes every dirty metadata entry back to DRAM and spills every cached fre
 its stack. It is accepted under the same conditions as INIT, and only after an INIT has
 succeeded. A write that sets both command bits is refused. After FLUSH completes with the
 block idle, DRAM holds the whole metadata and free-list state as laid out above. A command
+written while another is busy is refused as well. A command
 that is not accepted is ignored, counted and logged (cause ``CMD_REFUSED``). Completion of
 INIT or FLUSH sets ``IRQ_STATUS.CMD_DONE``.
 
@@ -504,7 +506,8 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - 0
    * - 0x028
      - ``FRAME_HIGH_WM``
-     - 27:0 free frames at which demotions stop
+     - 27:0 free frames at which demotions stop (demotions already admitted finish, so the
+       free count can end up to eight above it)
      - RW
      - 0
    * - 0x02C
@@ -625,7 +628,8 @@ recorded. The error address is the host byte address of the request where there 
 (for a request answered after acceptance, the address of the first line of its line
 range, and for a request rejected at acceptance its AxADDR as given), and otherwise the DRAM
 byte address concerned (zero-extended). A record of the metadata cache made at a fill
-(``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0.
+(``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0. A
+``FATAL_WB`` record carries the DRAM address of the metadata line and ID 0.
 The sources are numbered, lowest first: the host AXI front end, the request pipeline, the
 metadata cache, the allocator, the migration engine, the LZ4 units, and the register block's
 own records (a refused command or ``CTRL.ENABLE`` setting before an INIT failure). The ID
@@ -745,7 +749,8 @@ Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit
    * - 6, 7, 8
      - metadata cache hits, misses and write-backs
    * - 9, 10, 11
-     - zero-page fills, promotions and demotions committed
+     - zero-page fills, promotions and demotions committed (a page demoted to a zero page
+       counts as a demotion)
    * - 12, 13
      - demotions aborted by a host write, migrations aborted by an error
    * - 14
@@ -756,11 +761,12 @@ Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit
      - 64-byte lines of compressed data read out of the compressor's staging buffer for an
        extent
    * - 17
-     - 64-byte beats of compressed data read by the decompressor
+     - 64-byte beats of compressed data read by the decompressor, raw blocks included
    * - 18
-     - 64-byte lines written out by the decompressor
+     - 64-byte lines written out by the decompressor, 16 for every block decoded, including
+       lines that the read does not return
    * - 19
-     - blocks that failed stream validation
+     - blocks that failed stream validation (a memory error on the fetch is not counted)
    * - 20
      - migration-class memory beats
    * - 21

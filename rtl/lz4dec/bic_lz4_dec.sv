@@ -280,7 +280,7 @@ module bic_lz4_dec
     o_stat = '0;
     o_stat[STAT_DEC_IN] = (beat != '0);
     o_stat[STAT_DEC_OUT] = o_line_valid;
-    o_stat[STAT_DEC_ERR] = o_err_valid;
+    o_stat[STAT_DEC_ERR] = o_err_valid && (o_err.cause == ERR_STREAM);
   end
 
   assign o_idle = (fetch_idle == '1) && (parser_ready == '1) && (run_count == '0) &&

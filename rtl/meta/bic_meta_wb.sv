@@ -166,8 +166,8 @@ module bic_meta_wb
   // write-back errors
   assign o_err_valid = done && i_wr_rsp.err;
   assign o_err.cause = ERR_FATAL_WB;
-  assign o_err.addr = {page_r[done_index], {PAGE_OFS_W{1'b0}}};
-  assign o_err.id = ERR_ID_W'(done_index);
+  assign o_err.addr = HOST_ADDR_W'(addr_r[done_index]);
+  assign o_err.id = '0;
 
   assign o_busy = |valid_r;
 
