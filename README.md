@@ -129,7 +129,7 @@ from Debian's `rumur`.
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
-| planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
+| planted faults | killed, at most two waived | 36 rows: 34 killed, 2 waived | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
@@ -164,9 +164,7 @@ rate counts every cycle from the last input beat of a block to its last output l
 - Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
-- Planted fault M08 (allocator refill selection) survives: no top-level test makes two
-  pools refill while one refill read waits for the memory port. M27 and M36 are waived
-  with their reasons in `dv/mutants/waived.txt`.
+- Planted faults M27 and M36 are waived with their reasons in `dv/mutants/waived.txt`.
 - Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
 - Timing has been checked only before placement and only on the hot-tier block before
   this round of work. The full block with the cold tier has not been synthesized, the
