@@ -216,6 +216,13 @@ Review findings and targets
        stack, and 16 fills from 16 IDs then refill from it beside hot reads, four rounds,
        with the ownership check after every FLUSH.
      - O3
+   * - ``refill_ar_held``
+     - Demotions of pages built to fit every extent class, write-back promotions and aborted fills leave
+       pointers on at least four DRAM stacks, which FLUSH spills. With the memory AR channel held for 400
+       cycles, 16 zero-page fills from 16 IDs (their metadata cached beforehand) make every stocked pool
+       refill while one refill read waits at the port. Every write is OKAY, every stocked pool is refilled,
+       every line reads back, and the ownership walk passes after FLUSH.
+     - O3
    * - ``refill_many_pools``
      - Demotion of four pages of every corpus, then policy promotion of the cold pages
        (threshold 3, five reads each), so frames and extents of several classes are freed
@@ -380,8 +387,7 @@ are not yet in ``bic_top`` (the LZ4 units and the policy unit) are not measured.
 
 Code between ```ifndef SYNTHESIS`` and its ```endif`` is left out, because it is built
 only for simulation to check the design (79 points). Every other exclusion is a range of
-lines in ``dv/coverage/exclusions.txt`` with its reason beside it. The testbench has no
-cover points yet, so user coverage is not collected.
+lines in ``dv/coverage/exclusions.txt`` with its reason beside it.
 
 The figures below were measured with ``make coverage`` over the 103 runs of the top-level
 test list, with every test that is not a listed known issue passing.
@@ -428,3 +434,95 @@ test list, with every test that is not a listed known issue passing.
 
 The points missed in ``rtl/migrate`` and ``rtl/lz4dec`` have not yet been sorted by cause.
 The unit testbenches are not counted.
+
+Cover points
+~~~~~~~~~~~~
+
+The testbench samples cover groups (``dv/tb/bic_cover.svh``) on the ports of ``bic_top`` and
+on the reference model, never on signals inside the design. A request is sampled with the
+tier that the model holds for its page just before the request is accepted, and a response
+when its last beat or its B is taken. ``make coverage`` builds with Verilator's user
+coverage as well, merges the bins of every test and prints each cover point with its bins
+hit and its bins in total. The target fails when a point marked required below has a bin
+that no test hit, or has no data at all. A bin that cannot be hit is listed in
+``dv/coverage/cover_exclusions.txt`` with its reason and is left out of the total. Points
+not marked required are printed as reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Cover point
+     - Required
+     - Bins
+   * - ``host_request_cg.shape_x_tier``
+     - yes
+     - accepted request shape (INCR of 1, 2 to 4, 5 to 16 and 17 to 64 beats, WRAP of 2,
+       4, 8 and 16 beats) against the tier of the page (zero, hot, cold)
+   * - ``host_request_cg.direction_x_tier``
+     - yes
+     - read or write against the tier of the page
+   * - ``same_id_cg.split``
+     - yes
+     - a read accepted while an earlier read of its ID to a page of another tier is still
+       unanswered, for each ordered pair of tiers
+   * - ``migration_access_cg.access``
+     - yes
+     - a read or a write accepted to a page while an earlier write that started its
+       zero-page fill or its promotion is still unanswered
+   * - ``response_cg.response``
+     - yes
+     - OKAY, SLVERR and DECERR on reads and on writes
+   * - ``error_cause_cg.cause``
+     - yes
+     - every cause code read from ``ERR_FIRST_INFO`` or ``ERR_LAST_INFO`` with its valid
+       bit set
+   * - ``interrupt_cg.cause``
+     - yes
+     - every ``IRQ_STATUS`` bit read as set
+   * - ``error_log_cg.count``
+     - yes
+     - ``ERR_COUNT`` read as zero, counting, at 65,535 and with ``OVERFLOW`` set
+   * - ``memory_cg.channel``
+     - yes
+     - a cycle with AR, AW or W valid and not ready on the memory port, and a read or
+       write error response from the DRAM model
+   * - ``cap_cg.beats``
+     - yes
+     - ``CAP`` written with ``BEATS`` of 0, 1, 2 to 127 and 128 or more, and with
+       ``UNLIMITED``
+   * - ``cap_cg.interval``
+     - yes
+     - ``CAP_INTERVAL`` of 0 or 1, and longer
+   * - ``corner_cg.corner``
+     - yes
+     - the corner cases of the requirements, as listed below
+
+The corner bins are sampled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Bin
+     - Sampled when
+   * - ``write_mid_demotion``
+     - statistics counter 12 (demotions abandoned) is read as nonzero
+   * - ``offset_one_match``
+     - a cold read is accepted whose blocks, as stored in the DRAM image, hold an LZ4
+       match of offset 1
+   * - ``evict_under_fill_or_promotion``
+     - a metadata line is read or written back outside a command while a page of one of
+       its sets, not in the line, is being filled or promoted for a write
+   * - ``evict_while_demoting``
+     - a metadata line is read or written back outside a command while ``FRAME_LOW_WM``
+       is nonzero
+   * - ``corrupt_stream_read``, ``corrupt_stream_write``
+     - a read or a write of a cold page with a corrupted block is answered with SLVERR
+   * - ``extent_pool_empty``
+     - the free count of an extent pool is read as zero after demotions have been enabled
+       since INIT
+   * - ``reset_in_traffic``
+     - reset is asserted with host requests outstanding
+   * - ``access_after_reset``
+     - a host AR or AW is valid at the first or second edge after reset is released

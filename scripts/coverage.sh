@@ -110,6 +110,42 @@ for folder in $(sort "$work/folders.txt"); do
 done
 report total "$work/total.dat"
 
+# cover points of the testbench: bins hit and total per point, required points from the test plan
+plan=$root/doc/test_plan.rst
+cover_exclusions=$root/dv/coverage/cover_exclusions.txt
+[[ -f $cover_exclusions ]] || fail "$cover_exclusions is missing"
+awk '/^   \* - ``[a-z_]+\.[a-z_]+``$/ { gsub(/[ *`-]/, ""); name = $0; next }
+  name != "" && /^     - yes$/ { print name } { name = "" }' "$plan" >"$work/required.txt"
+[[ -s $work/required.txt ]] || fail "no required cover points found in $plan"
+awk -F '\t' '!/^#/ && NF >= 2 { print $1 }' "$cover_exclusions" >"$work/cover_excluded.txt"
+awk '/^C / && /\001t\002covergroup/ {
+    bin = $0; sub(/^.*\001h\002/, "", bin); sub(/'"'"' [0-9]+$/, "", bin)
+    print bin, $NF
+  }' "$work/merged.dat" >"$work/bins.txt"
+[[ -s $work/bins.txt ]] || fail "no cover points in $work/merged.dat"
+awk -v required="$work/required.txt" -v excluded="$work/cover_excluded.txt" '
+  BEGIN {
+    while ((getline line < required) > 0) need[line] = 1
+    while ((getline line < excluded) > 0) skip[line] = 1
+  }
+  {
+    point = $1; sub(/\.[^.]*$/, "", point)
+    if (!(point in total)) order[++points] = point
+    if ($1 in skip) { total[point] += 0; next }
+    total[point]++
+    if ($2 > 0) hit[point]++; else holes[point] = holes[point] " " substr($1, length(point) + 2)
+  }
+  END {
+    for (i = 1; i <= points; i++) {
+      point = order[i]
+      verdict = !(point in need) ? "reported" : hit[point] == total[point] ? "PASS" : "HOLE"
+      printf "%-44s %4d/%-4d %s%s\n", point, hit[point], total[point], verdict, verdict == "PASS" ? "" : holes[point]
+      if (verdict == "HOLE") failed = 1
+    }
+    for (point in need) if (!(point in total)) { print point " is required and has no data"; failed = 1 }
+    exit failed
+  }' "$work/bins.txt" || { echo "a required cover point has a hole"; status=1; }
+
 if ((missed)); then
   if grep -q $'^coverage\t' "$known" 2>/dev/null; then
     echo "known issue: coverage below ${target}%"

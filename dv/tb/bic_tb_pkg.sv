@@ -205,6 +205,7 @@ package bic_tb_pkg;
   `include "bic_mem_agent.svh"
   `include "bic_apb_agent.svh"
   `include "bic_env.svh"
+  `include "bic_cover.svh"
   `include "bic_tests.svh"
 
 endpackage

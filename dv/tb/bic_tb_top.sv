@@ -87,10 +87,16 @@ module bic_tb_top;
   );
 
   bic_env env;
+  bic_cover cover_points;
   bic_test test;
 
   // handshakes are sampled at the rising edge and the next cycle is driven at the falling edge
-  always @(posedge clk) if (env != null) env.sample();
+  always @(posedge clk)
+    if (env != null) begin
+      cover_points.before_monitor();
+      env.sample();
+      cover_points.after_monitor();
+    end
   always @(negedge clk) if (env != null) env.drive();
 
   initial begin
@@ -104,6 +110,7 @@ module bic_tb_top;
     dram_reset(longint'(seed));
     host_if.rst_n = 0;
     env = new(host_if, mem_if, apb_if);
+    cover_points = new(env);
     env.reset();
     env.apb.reset();
     test = new(env);

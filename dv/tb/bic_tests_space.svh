@@ -48,6 +48,7 @@
     end
     demote_cycle("extents of every class");
     abort_fills(300, 12);
+    expect_last_cause(CAUSE_MIG_MEM, "fills whose frame writes failed");
     ownership_check("pointers on the stacks");
     for (int c = 0; c < POOLS; c++) begin
       read_pool(c, pool);

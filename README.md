@@ -85,7 +85,7 @@ This is the test command that CI runs, after `.ci/run` has installed the package
 `make test` prints every measurement and ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
 `make coverage` runs the top-level tests again on a coverage build and prints line and
-branch coverage of `rtl/` per folder, and `make formal` runs the SymbiYosys proofs and the
+branch coverage of `rtl/` per folder and the bins hit of every cover point of the test plan, and `make formal` runs the SymbiYosys proofs and the
 same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
 `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
 `make pnr` runs the whole flow.
@@ -183,7 +183,5 @@ rate counts every cycle from the last input beat of a block to its last output l
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- The testbench has no cover points of the test plan yet, so user coverage is not
-  collected.
 - Coverage of `rtl/migrate` (82.9% of lines, 86.2% of branches) and of the lines of
   `rtl/lz4dec` (82.6%) misses 90%, although the totals pass.
