@@ -144,6 +144,9 @@ to 96,110 cells with +1,582 ps before placement, and the copy unit alone to 3,33
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
 rate counts every cycle from the last input beat of a block to its last output line.
 
+The planted fault M08 was run alone (`scripts/mutants.sh one M08`) after `refill_ar_held`
+was added, and the other rows were not run again.
+
 ## Known issues
 
 - A host write to a hot page marked incompressible does not clear the mark, so the
