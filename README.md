@@ -132,6 +132,7 @@ from Debian's `rumur`.
 | planted faults | killed, at most two waived | 36 rows: 34 killed, 2 waived | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
+| cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
 The synthesis figures come from an earlier tree of the block
