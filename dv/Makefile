@@ -27,12 +27,12 @@ VFLAGS := --binary --timing --assert -j 4 \
 	-Mdir $(OBJ) -o Vbic_tb_top \
 	--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# the coverage build, with one data file per test next to its log; it simulates several times slower, so its
-# wall-clock limit is longer
+# the coverage build, with one data file per test next to its log
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
 VFLAGS += --coverage-line --coverage-user
 COVERAGE_ARG = +verilator+coverage+file+$(LOGS)/$*.dat
+# a coverage build simulates several times slower, so it gets a longer wall-clock limit
 TEST_TIMEOUT = 900
 endif
 
