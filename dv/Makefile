@@ -30,8 +30,10 @@ VFLAGS := --binary --timing --assert -j 4 \
 # the coverage build, with one data file per test next to its log
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-VFLAGS += --coverage-line
+VFLAGS += --coverage-line --coverage-user
 COVERAGE_ARG = +verilator+coverage+file+$(LOGS)/$*.dat
+# a coverage build simulates several times slower, so it gets a longer wall-clock limit
+TEST_TIMEOUT = 900
 endif
 
 # test list lines hold a name and a seed, and each run logs to name.seed.log

@@ -85,7 +85,7 @@ This is the test command that CI runs, after `.ci/run` has installed the package
 `make test` prints every measurement and ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
 `make coverage` runs the top-level tests again on a coverage build and prints line and
-branch coverage of `rtl/` per folder, and `make formal` runs the SymbiYosys proofs and the
+branch coverage of `rtl/` per folder and the bins hit of every cover point of the test plan, and `make formal` runs the SymbiYosys proofs and the
 same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
 `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
 `make pnr` runs the whole flow.
@@ -129,9 +129,10 @@ from Debian's `rumur`.
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
-| planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
+| planted faults | killed, at most two waived | 36 rows: 34 killed, 2 waived | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
+| cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
 The synthesis figures come from an earlier tree of the block
@@ -143,6 +144,9 @@ to 96,110 cells with +1,582 ps before placement, and the copy unit alone to 3,33
 
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
 rate counts every cycle from the last input beat of a block to its last output line.
+
+The planted fault M08 was run alone (`scripts/mutants.sh one M08`) after `refill_ar_held`
+was added, and the other rows were not run again.
 
 ## Known issues
 
@@ -164,9 +168,7 @@ rate counts every cycle from the last input beat of a block to its last output l
 - Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
-- Planted fault M08 (allocator refill selection) survives: no top-level test makes two
-  pools refill while one refill read waits for the memory port. M27 and M36 are waived
-  with their reasons in `dv/mutants/waived.txt`.
+- Planted faults M27 and M36 are waived with their reasons in `dv/mutants/waived.txt`.
 - Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
 - Timing has been checked only before placement and only on the hot-tier block before
   this round of work. The full block with the cold tier has not been synthesized, the
@@ -185,7 +187,5 @@ rate counts every cycle from the last input beat of a block to its last output l
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- The testbench has no cover points of the test plan yet, so user coverage is not
-  collected.
 - Coverage of `rtl/migrate` (82.9% of lines, 86.2% of branches) and of the lines of
   `rtl/lz4dec` (82.6%) misses 90%, although the totals pass.
