@@ -29,7 +29,9 @@ module bic_alloc_pool
     output logic      [MEM_ADDR_W-1:0] o_refill_addr,
     input  logic                       i_refill_valid,
     input  logic                       i_refill_err,
+    /* verilator lint_off UNUSEDSIGNAL */  // stack items are 32 bits wide, pointers are narrower
     input  logic      [    DATA_W-1:0] i_refill_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [MEM_ADDR_W-1:0] o_op_addr,
     output logic                       o_busy,
     output logic      [   COUNT_W-1:0] o_free_count,
@@ -50,8 +52,8 @@ module bic_alloc_pool
 
   // the stack is one sequence of positions: [0, depth) in DRAM, [depth, depth + cached) in
   // the cache, and position i always sits in cache slot i mod CACHE_SLOTS, so that a stack line
-  // maps to one aligned half of the cache
-  logic [  CACHE_SLOTS-1:0][PTR_W-1:0] slot_r;
+  // is one row of the cache
+  logic [   LINE_ITEMS-1:0][PTR_W-1:0] slot_r         [2];
   logic [     CACHED_W-1:0]            cached_r;
   logic [     CACHED_W-1:0]            cached_nxt;
   logic [      COUNT_W-1:0]            depth_r;
@@ -69,6 +71,7 @@ module bic_alloc_pool
   logic [CACHE_INDEX_W-1:0]            top_slot;
   logic [CACHE_INDEX_W-1:0]            push_slot;
   logic [CACHE_INDEX_W-1:0]            free_slot;
+  logic [        PTR_W-1:0]            top_ptr;
   logic                                bump_avail;
   logic                                cache_avail;
   logic                                alloc_cache;
@@ -80,6 +83,7 @@ module bic_alloc_pool
   logic [      COUNT_W-1:0]            refill_last;
   logic [     CACHED_W-1:0]            refill_items;
   logic                                refill_half;
+  logic                                refill_write;
   logic [   MEM_ADDR_W-1:0]            stack_addr;
 
   // stack positions
@@ -99,9 +103,19 @@ module bic_alloc_pool
   assign bump_avail = ready_r && (bump_r < count_r);
   assign cache_avail = cached_r > (i_spill_issue ? spill_items : '0);
   assign o_alloc_avail = cache_avail || bump_avail;
-  assign o_alloc_ptr = cache_avail ? slot_r[top_slot] : bump_ptr_r;
   assign alloc_cache = i_alloc && cache_avail;
   assign alloc_bump = i_alloc && !cache_avail;
+
+  always_comb begin
+    top_ptr = bump_ptr_r;
+    for (int i = 0; i < LINE_ITEMS; i++) begin
+      if (cache_avail && top_slot[ITEM_W-1:0] == ITEM_W'(i)) begin
+        top_ptr = slot_r[top_slot[ITEM_W]][i];
+      end
+    end
+  end
+
+  assign o_alloc_ptr = top_ptr;
 
   // a free pushes above the top, or into the slot that an allocation empties in the same cycle
   assign o_free_ready = (cached_r + refill_items_r) < CACHED_W'(CACHE_SLOTS);
@@ -115,7 +129,7 @@ module bic_alloc_pool
     o_spill_data = '0;
     o_spill_strb = '0;
     for (int i = 0; i < LINE_ITEMS; i++) begin
-      o_spill_data[i*ITEM_BITS+:ITEM_BITS] = ITEM_BITS'(slot_r[{spill_half, ITEM_W'(i)}]);
+      o_spill_data[i*ITEM_BITS+:ITEM_BITS] = ITEM_BITS'(slot_r[spill_half][i]);
       if ((i >= int'(depth_item)) && (i < int'(depth_item) + int'(spill_items))) begin
         o_spill_strb[i*4+:4] = '1;
       end
@@ -208,17 +222,20 @@ module bic_alloc_pool
     end
   end
 
-  // cache slots, the refilled line lands below the cached positions
-  always_ff @(posedge i_clk) begin
-    if (i_refill_valid && !i_refill_err) begin
-      for (int i = 0; i < LINE_ITEMS; i++) begin
-        if (i < int'(refill_items_r)) begin
-          slot_r[{refill_half, ITEM_W'(i)}] <= i_refill_data[i*ITEM_BITS+:PTR_W];
+  // cache rows, the refilled line lands below the cached positions
+  // Each slot decodes its own write enable. An indexed write into the packed rows would
+  // synthesize to shifters across all 864 bits.
+  assign refill_write = i_refill_valid && !i_refill_err;
+
+  for (genvar h = 0; h < 2; h++) begin : g_row
+    for (genvar i = 0; i < LINE_ITEMS; i++) begin : g_item
+      always_ff @(posedge i_clk) begin
+        if (i_free && free_slot == {1'(h), ITEM_W'(i)}) begin
+          slot_r[h][i] <= i_free_ptr;
+        end else if (refill_write && refill_half == 1'(h) && i < int'(refill_items_r)) begin
+          slot_r[h][i] <= i_refill_data[i*ITEM_BITS+:PTR_W];
         end
       end
-    end
-    if (i_free) begin
-      slot_r[free_slot] <= i_free_ptr;
     end
   end
 
@@ -236,7 +253,7 @@ module bic_alloc_pool
     double_free = 1'b0;
     for (int i = 0; i < CACHE_SLOTS; i++) begin
       if ((CACHE_INDEX_W'(i - int'(depth_r[CACHE_INDEX_W-1:0])) < CACHE_INDEX_W'(cached_r) || cached_r == CACHED_W'(CACHE_SLOTS))
-          && slot_r[i] == i_free_ptr) begin
+          && slot_r[i/LINE_ITEMS][i%LINE_ITEMS] == i_free_ptr) begin
         double_free = 1'b1;
       end
     end
