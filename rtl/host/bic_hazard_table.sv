@@ -78,9 +78,8 @@ module bic_hazard_table
   localparam int GROUP_W = $clog2(GROUP);
   localparam int GROUPS_W = $clog2(GROUPS);
   localparam int RETRY_HISTORY = 3;
-  localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1 << (SEQ_W - 1));
-  // the stop is registered, so one more load may follow the cycle that reaches the limit
-  localparam logic [SEQ_W-1:0] AGE_LIMIT = SEQ_HALF - SEQ_W'(2);
+  localparam int AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'((1 << (AGE_W - 1)) - 1);
 
   typedef enum logic [1:0] {
     ENTRY_FREE   = 2'd0,
@@ -223,7 +222,12 @@ module bic_hazard_table
 
       always_comb begin
         case (kind_r[e])
-          PARK_TAG:  wake = done_vector[index_r[e]];
+          PARK_TAG: begin
+            wake = 1'b0;
+            for (int d = 0; d < DONE_PORTS; d++) begin
+              wake = wake | (i_done_valid[d] && i_done_tag[d] == index_r[e]);
+            end
+          end
           PARK_MSHR: wake = i_fill_valid && i_fill_mshr == index_r[e][MSHR_W-1:0];
           PARK_SLOT: wake = i_release_valid && i_release_slot == index_r[e][SLOT_W-1:0];
           default:   wake = i_retry_wake || i_release_valid;
@@ -299,10 +303,13 @@ module bic_hazard_table
   // age limit
   // A request can wait on a fill or a migration for any number of later loads. Loads stop
   // before a live entry falls half the sequence space behind, because older() would then
-  // take it for a younger one and the compare would miss it.
+  // take it for a younger one and the compare would miss it. Only the top AGE_W bits are
+  // subtracted, so the stop comes between 6,145 and 8,190 loads behind, which leaves room
+  // for the load that follows in the cycle of the registered stop.
   always_comb begin
     for (int e = 0; e < TAGS; e++) begin
-      aged[e] = state_r[e] != ENTRY_FREE && SEQ_W'(seq_next_r - seq_r[e]) >= AGE_LIMIT;
+      aged[e] = state_r[e] != ENTRY_FREE &&
+          AGE_W'(seq_next_r[SEQ_W-1-:AGE_W] - seq_r[e][SEQ_W-1-:AGE_W]) >= AGE_LIMIT;
     end
   end
 
@@ -381,6 +388,8 @@ module bic_hazard_table
   // second stage: oldest group winner that is still eligible
   logic final_valid;
   logic [TAG_W-1:0] final_tag;
+  logic [SEQ_W-1:0] final_seq;
+  logic [SEQ_W-1:0] pick_seq_r;
 
   always_comb begin
     logic [GROUPS-1:0] level_valid;
@@ -403,6 +412,7 @@ module bic_hazard_table
     end
     final_valid = level_valid[0];
     final_tag   = level_tag[0];
+    final_seq   = level_seq[0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -415,12 +425,19 @@ module bic_hazard_table
     end
   end
 
+  // the sequence number travels with the pick, to avoid a 128-way read of seq_r
+  always_ff @(posedge i_clk) begin
+    if (!pick_valid_r || i_replay_take) begin
+      pick_seq_r <= final_seq;
+    end
+  end
+
   assign o_replay_valid   = pick_valid_r;
   assign o_replay_tag     = pick_tag_r;
   assign o_replay_page    = page_r[pick_tag_r];
   assign o_replay_line_lo = line_lo_r[pick_tag_r];
   assign o_replay_line_hi = line_hi_r[pick_tag_r];
-  assign o_replay_seq     = seq_r[pick_tag_r];
+  assign o_replay_seq     = pick_seq_r;
   assign o_replay_err     = err_r[pick_tag_r];
   assign o_replay_cause   = cause_r[pick_tag_r];
 
@@ -467,6 +484,10 @@ module bic_hazard_table
       pick_valid_r |-> state_r[pick_tag_r] == ENTRY_READY)
   else $error("bic_hazard_table: replay pick is not ready");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> pick_seq_r == seq_r[pick_tag_r])
+  else $error("bic_hazard_table: replay pick carries the wrong sequence number");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_take |-> pick_valid_r)
   else $error("bic_hazard_table: take without a pick");
 
@@ -492,6 +513,7 @@ module bic_hazard_table
   else $error("bic_hazard_table: live count beyond the tag space");
 
   // every live entry stays within half the sequence space of the next load
+  localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1 << (SEQ_W - 1));
   logic [TAGS-1:0] lapped;
   always_comb begin
     for (int e = 0; e < TAGS; e++) begin
