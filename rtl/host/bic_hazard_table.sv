@@ -264,9 +264,12 @@ module bic_hazard_table
           line_lo_r[e] <= i_load_req.line_lo;
           line_hi_r[e] <= i_load_req.line_hi;
           seq_r[e]     <= seq_next_r;
-          err_r[e]     <= 1'b0;
-          cause_r[e]   <= ERR_NONE;
-        end else if (park) begin
+        end
+      end
+
+      // a load leaves the error fields alone, because only a park makes the entry ready
+      always_ff @(posedge i_clk) begin
+        if (park) begin
           kind_r[e]  <= park_kind_e'(park_port[0] ? i_park_kind[0] : i_park_kind[PARK_PORTS-1]);
           index_r[e] <= park_port[0] ? i_park_index[0] : i_park_index[PARK_PORTS-1];
           err_r[e]   <= park_port[0] ? park_fail[0] : park_fail[PARK_PORTS-1];

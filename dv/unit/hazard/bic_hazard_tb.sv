@@ -1205,10 +1205,12 @@ module bic_hazard_tb;
     string name;
     int last;
     int age_limit;
+    int age_floor;
     name = $sformatf("seq_wrap_%0d", fillers);
     reset_env();
     mig_delay = delay;
     age_limit = (1 << (SEQ_W - 1)) - 2;
+    age_floor = 6145;
     add_page(30, KIND_ZERO, 1'b1);
     add_page(31, KIND_HOT, 1'b1);
     add_req(1'b1, 30, 0, 7);
@@ -1228,6 +1230,8 @@ module bic_hazard_tb;
       fail("intake stopped behind the parked write");
     if (stop && (fillers <= age_limit + 2 || r_acc_cyc[age_limit+2] <= r_done_cyc[0]))
       fail("intake ran past half the sequence space");
+    if (stop && r_acc_cyc[age_floor] >= r_done_cyc[0])
+      fail("intake stopped before 6,145 loads behind the parked write");
     finish_test(name);
   endtask
 
