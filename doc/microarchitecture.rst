@@ -94,10 +94,11 @@ Requests woken by one event are replayed oldest first through a two-level age se
 Same-line order does not depend on that choice, because every replay repeats the age-based
 compare against every entry that is not access done, parked entries included.
 
-The age is a 14-bit sequence number taken at intake and compared modulo its range. Intake
-stops while a live request is 8,190 loads behind, so a request parked on a migration holds
-intake only after that many later requests, and the compare never mistakes an old entry
-for a young one.
+The age is a 14-bit sequence number taken at intake and compared modulo its range. The
+intake stop looks only at the top four bits of the distance, and intake stops once a live
+request is between 6,145 and 8,190 loads behind. A request parked on a migration therefore
+holds intake only after at least 6,145 later requests, and the compare never mistakes an
+old entry for a young one.
 
 Access done is the point at which the memory access of a request has finished: the last
 read beat delivered by the memory port, the end marker of a cold read, the memory B of a
@@ -224,12 +225,14 @@ because the W payload registers have no reset.
 Space allocator
 ---------------
 
-``bic_alloc`` has one pool unit per pool. Each caches 32 free pointers in flops, with
-stack position ``i`` in cache slot ``i mod 32``, so a DRAM stack line maps to one aligned
-half of the cache. A pool spills a line at 24 cached pointers and refills below 8. Each
-pool has one line operation in flight, and a spill holds the pool until its B, so a refill
-can never read a line before its spill has landed. Items never allocated come from a bump
-index.
+``bic_alloc`` has one pool unit per pool. Each caches 32 free pointers in flops as two
+rows of 16, one DRAM stack line per row. Stack position ``i`` is held in row
+``(i / 16) mod 2`` at item ``i mod 16``. A refill writes into one row, a spill reads one row,
+and an allocation reads the top item through a row select and a 16:1 item select. Every
+slot decodes its own write enable from the free and refill commands. A pool spills a line
+at 24 cached pointers and refills below 8. Each pool has one line operation in flight, and
+a spill holds the pool until its B, so a refill can never read a line before its spill has
+landed. Items never allocated come from a bump index.
 
 Migration engine
 ----------------
