@@ -460,14 +460,73 @@ generic gates, without technology mapping.
      - 59,739
      - 45
 
-The host port is large because of the hazard table (99,277 generic gates). It keeps the
-page, line range, direction and age of all 128 tags in flops and compares each of them
-with every request in stage 1, and every field has its own write multiplexer. The read half adds its
-64-entry tag table, which is read at several tags in every cycle.
+The host port is large because of the hazard table. It keeps the page, line range,
+direction and age of all 128 tags in flops and compares each of them with every request in
+stage 1. These fields stay in flops because they are compared. The error fields are read
+only at the picked tag, but a fill error or a slot release writes them in every entry it
+wakes, so they do not fit a RAM with one write port either. Most of the other gates of the
+table are reads by tag. The error log reads the page and first line at four tags in every
+cycle (16,256 generic gates), and a replay reads the page, line range and error fields at
+the picked tag. The read half adds its 64-entry tag table, which is read at several tags
+in every cycle.
 
-Each of the six allocator pools caches 32 pointers of 27 bits in flops. A refill writes 16
-of them at once from a memory line and allocation reads one at a moving position, so
-before mapping 20,431 of the 23,586 gates of a pool are multiplexers on 864 flop bits.
+Each of the six allocator pools caches 32 pointers of 27 bits in flops. While the cache was
+one packed vector written at computed slots, the writes turned into shifters across all 864
+bits, and 20,431 of the 23,586 generic gates of a pool were multiplexers. Held as two rows
+with a write enable per slot, a pool has 6,552 gates and the same 1,048 flop bits.
+
+``make size`` was run before and after the allocator and the hazard table were reduced.
+The figures are generic gates and flop bits without technology mapping. The whole block
+includes the decompressor and the compressor, which ``make size`` does not split out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Gates before
+     - Gates after
+     - Flop bits before
+     - Flop bits after
+   * - host port
+     - ``bic_host_port``
+     - 214,912
+     - 192,371
+     - 26,612
+     - 26,626
+   * - space allocator
+     - ``bic_alloc``
+     - 148,632
+     - 46,428
+     - 7,087
+     - 7,087
+   * - whole block
+     - ``bic_top``
+     - 1,217,724
+     - 1,092,983
+     - 128,048
+     - 128,062
+
+The hazard table alone, read with the port counts of ``bic_host_pipe`` and run through the
+same passes, went from 121,466 to 98,980 generic gates and from 9,146 to 9,160 flop bits.
+The changes are listed below with the gates each one removed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Gates
+   * - A request parked on a tag is woken by comparing its index with the four access-done
+       tags, instead of reading a 128-bit decoded vector at that index.
+     - 8,192
+   * - The intake stop subtracts the top four bits of the sequence numbers instead of all
+       fourteen.
+     - 10,752
+   * - The replay pick carries the sequence number of its entry (14 flops) instead of
+       reading it at the picked tag.
+     - 1,750
+   * - A load no longer clears the error fields, which only a park makes readable.
+     - 1,792
 
 The metadata cache holds the valid, dirty, pin and pending bits of all 2,048 entries in
 flops (about 12,700 bits in the cache module alone). A lookup reads the bits of one set
