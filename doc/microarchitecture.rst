@@ -168,7 +168,10 @@ Metadata cache
 
 ``bic_meta_cache`` holds 2,048 entries in 512 sets of 4 ways. Entries and tags are in
 one-port RAMs, one per way, because the macros have no write mask. Hotness fields are in a
-separate 1R1W array with a bypass for back-to-back updates of one set. Valid, dirty, pin
+separate 1R1W array with a bypass for back-to-back updates of one set. Each hotness field
+also holds a written flag, which a host write hit sets and a fill or a migration commit
+clears. The entry RAM cannot be written in the cycle of a host hit, so stage 3 and the
+write-back path present ``MIG`` incompressible as none while the flag is set. Valid, dirty, pin
 and pending bits are flops. A miss invalidates its victim, marks it pending, writes back a
 dirty victim as one beat with a 16-byte strobe, and reads the 64-byte line that holds the
 entry once any write-back of the same page has its B. Entries are validated when they are

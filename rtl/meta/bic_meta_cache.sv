@@ -44,7 +44,7 @@ module bic_meta_cache
   localparam int WB_SLOTS = 16;
   localparam int WB_W = $clog2(WB_SLOTS);
   localparam int WB_COUNT_W = $clog2(WB_SLOTS + 1);
-  localparam int FIELD_W = HOT_W + EPOCH_W;
+  localparam int FIELD_W = HOT_W + EPOCH_W + 1;
   localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
 
   typedef enum logic [1:0] {
@@ -259,7 +259,9 @@ module bic_meta_cache
     );
   end
 
-  bic_meta_hot u_hot (
+  bic_meta_hot #(
+      .FIELD_W(FIELD_W)
+  ) u_hot (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_rd_valid(s1_kind != KIND_NONE),
@@ -317,7 +319,8 @@ module bic_meta_cache
   assign row_bad = bad_r[s2_set];
 
   bic_meta_decide #(
-      .WB_SLOTS(WB_SLOTS)
+      .WB_SLOTS(WB_SLOTS),
+      .FIELD_W (FIELD_W)
   ) u_decide (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

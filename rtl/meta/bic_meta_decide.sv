@@ -2,70 +2,71 @@ module bic_meta_decide
   import bic_pkg::*;
 #(
     parameter int WB_SLOTS = 16,
-    parameter int WB_W = $clog2(WB_SLOTS)
+    parameter int WB_W = $clog2(WB_SLOTS),
+    parameter int FIELD_W = HOT_W + EPOCH_W + 1
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_init,
-    input  logic        [   EPOCH_W-1:0]                    i_epoch,
-    input  logic                                            i_s2_req,
-    input  logic                                            i_s2_flush,
-    input  logic                                            i_fill_apply,
-    input  pipe_op_e                                        i_op,
-    input  logic        [    PAGE_W-1:0]                    i_page,
-    input  logic                                            i_host_class,
-    input  logic                                            i_count,
-    input  meta_entry_t                                     i_entry,
-    input  logic        [     WAY_W-1:0]                    i_way,
-    input  logic                                            i_fill_bad,
-    input  logic                                            i_fill_err,
-    input  logic        [     MSHRS-1:0]                    i_match,
-    input  logic        [META_TAG_W-1:0]                    i_tag            [META_WAYS],
-    input  logic        [ META_WAYS-1:0]                    i_row_valid,
-    input  logic        [ META_WAYS-1:0]                    i_row_dirty,
-    input  logic        [ META_WAYS-1:0]                    i_row_pending,
-    input  logic        [ META_WAYS-1:0]                    i_row_pin,
-    input  logic        [ META_WAYS-1:0]                    i_row_pin_host,
-    input  logic        [ META_WAYS-1:0]                    i_row_bad,
-    output logic        [ META_WAYS-1:0]                    o_next_valid,
-    output logic        [ META_WAYS-1:0]                    o_next_dirty,
-    output logic        [ META_WAYS-1:0]                    o_next_pending,
-    output logic        [ META_WAYS-1:0]                    o_next_pin,
-    output logic        [ META_WAYS-1:0]                    o_next_pin_host,
-    output logic        [ META_WAYS-1:0]                    o_next_bad,
-    input  logic        [ META_WAYS-1:0][HOT_W+EPOCH_W-1:0] i_hot_row,
-    output logic                                            o_hot_write,
-    output logic        [ META_WAYS-1:0][HOT_W+EPOCH_W-1:0] o_hot_row,
-    output logic        [ META_WAYS-1:0]                    o_entry_write,
-    input  logic        [   ENTRY_W-1:0]                    i_entry_rdata    [META_WAYS],
-    input  logic        [     MSHRS-1:0]                    i_mshr_valid,
-    input  logic                                            i_mshr_free_ok,
-    input  logic        [    MSHR_W-1:0]                    i_mshr_free_index,
-    output logic                                            o_alloc_valid,
-    output logic        [     WAY_W-1:0]                    o_victim_way,
-    output logic                                            o_arm_valid,
-    output logic        [    MSHR_W-1:0]                    o_arm_index,
-    input  logic                                            i_wb_free_ok,
-    input  logic        [      WB_W-1:0]                    i_wb_free_index,
-    input  logic                                            i_wb_done,
-    output logic                                            o_wb_alloc,
-    output logic        [    PAGE_W-1:0]                    o_wb_page,
-    output logic                                            o_wb_data_valid,
-    output logic        [      WB_W-1:0]                    o_wb_data_index,
-    output meta_entry_t                                     o_wb_entry,
-    output logic        [    PAGE_W-1:0]                    o_s3_page,
-    output logic                                            o_s3_flush,
-    input  logic                                            i_s3_pin,
-    output logic                                            o_pin_apply,
-    output logic        [     WAY_W-1:0]                    o_pin_way,
-    output logic                                            o_rsp_valid,
-    output mc_rsp_t                                         o_rsp,
-    output logic                                            o_retry_wake,
-    output logic                                            o_stat_hit,
-    output logic                                            o_stat_miss
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_init,
+    input  logic        [   EPOCH_W-1:0]              i_epoch,
+    input  logic                                      i_s2_req,
+    input  logic                                      i_s2_flush,
+    input  logic                                      i_fill_apply,
+    input  pipe_op_e                                  i_op,
+    input  logic        [    PAGE_W-1:0]              i_page,
+    input  logic                                      i_host_class,
+    input  logic                                      i_count,
+    input  meta_entry_t                               i_entry,
+    input  logic        [     WAY_W-1:0]              i_way,
+    input  logic                                      i_fill_bad,
+    input  logic                                      i_fill_err,
+    input  logic        [     MSHRS-1:0]              i_match,
+    input  logic        [META_TAG_W-1:0]              i_tag            [META_WAYS],
+    input  logic        [ META_WAYS-1:0]              i_row_valid,
+    input  logic        [ META_WAYS-1:0]              i_row_dirty,
+    input  logic        [ META_WAYS-1:0]              i_row_pending,
+    input  logic        [ META_WAYS-1:0]              i_row_pin,
+    input  logic        [ META_WAYS-1:0]              i_row_pin_host,
+    input  logic        [ META_WAYS-1:0]              i_row_bad,
+    output logic        [ META_WAYS-1:0]              o_next_valid,
+    output logic        [ META_WAYS-1:0]              o_next_dirty,
+    output logic        [ META_WAYS-1:0]              o_next_pending,
+    output logic        [ META_WAYS-1:0]              o_next_pin,
+    output logic        [ META_WAYS-1:0]              o_next_pin_host,
+    output logic        [ META_WAYS-1:0]              o_next_bad,
+    input  logic        [ META_WAYS-1:0][FIELD_W-1:0] i_hot_row,
+    output logic                                      o_hot_write,
+    output logic        [ META_WAYS-1:0][FIELD_W-1:0] o_hot_row,
+    output logic        [ META_WAYS-1:0]              o_entry_write,
+    input  logic        [   ENTRY_W-1:0]              i_entry_rdata    [META_WAYS],
+    input  logic        [     MSHRS-1:0]              i_mshr_valid,
+    input  logic                                      i_mshr_free_ok,
+    input  logic        [    MSHR_W-1:0]              i_mshr_free_index,
+    output logic                                      o_alloc_valid,
+    output logic        [     WAY_W-1:0]              o_victim_way,
+    output logic                                      o_arm_valid,
+    output logic        [    MSHR_W-1:0]              o_arm_index,
+    input  logic                                      i_wb_free_ok,
+    input  logic        [      WB_W-1:0]              i_wb_free_index,
+    input  logic                                      i_wb_done,
+    output logic                                      o_wb_alloc,
+    output logic        [    PAGE_W-1:0]              o_wb_page,
+    output logic                                      o_wb_data_valid,
+    output logic        [      WB_W-1:0]              o_wb_data_index,
+    output meta_entry_t                               o_wb_entry,
+    output logic        [    PAGE_W-1:0]              o_s3_page,
+    output logic                                      o_s3_flush,
+    input  logic                                      i_s3_pin,
+    output logic                                      o_pin_apply,
+    output logic        [     WAY_W-1:0]              o_pin_way,
+    output logic                                      o_rsp_valid,
+    output mc_rsp_t                                   o_rsp,
+    output logic                                      o_retry_wake,
+    output logic                                      o_stat_hit,
+    output logic                                      o_stat_miss
 );
 
-  localparam int FIELD_W = HOT_W + EPOCH_W;
+  localparam int WRITTEN_BIT = HOT_W + EPOCH_W;
   localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
   localparam logic [HOT_W-1:0] HOT_MAX = '1;
 
@@ -146,12 +147,14 @@ module bic_meta_decide
   logic                                     host_update;
   logic                                     mig_write;
   logic                                     unpin;
+  logic                                     host_write;
   logic                                     flush_wb;
   logic                                     s2_wb;
   logic        [      WAY_W-1:0]            s2_sel_way;
   logic        [      WAY_W-1:0]            wb_way;
   logic        [      HOT_W-1:0]            sel_hot;
   logic        [    EPOCH_W-1:0]            sel_epoch;
+  logic                                     sel_written;
   logic        [      HOT_W-1:0]            new_hot;
   logic        [  META_WAYS-1:0][HOT_W-1:0] way_new_hot;
   logic                                     conservative_wake;
@@ -170,6 +173,7 @@ module bic_meta_decide
   logic                                     s3_may_pin_r;
   logic        [      HOT_W-1:0]            s3_hot_r;
   logic        [    EPOCH_W-1:0]            s3_epoch_r;
+  logic                                     s3_written_r;
   logic                                     s3_use_write_r;
   meta_entry_t                              s3_write_entry_r;
   logic        [     PAGE_W-1:0]            s3_page_r;
@@ -362,13 +366,16 @@ module bic_meta_decide
     end
   end
 
-  assign sel_hot   = i_hot_row[s2_sel_way][HOT_W-1:0];
-  assign sel_epoch = i_hot_row[s2_sel_way][FIELD_W-1:HOT_W];
+  assign sel_hot = i_hot_row[s2_sel_way][HOT_W-1:0];
+  assign sel_epoch = i_hot_row[s2_sel_way][WRITTEN_BIT-1:HOT_W];
+  assign sel_written = i_hot_row[s2_sel_way][WRITTEN_BIT];
+  assign host_write = host_update && (i_op == OP_HOST_WRITE);
 
   // decay every way ahead of the way select
   always_comb begin
     for (int w = 0; w < META_WAYS; w++) begin
-      way_new_hot[w] = hot_next(i_hot_row[w][HOT_W-1:0], i_hot_row[w][FIELD_W-1:HOT_W], i_epoch);
+      way_new_hot[w] =
+          hot_next(i_hot_row[w][HOT_W-1:0], i_hot_row[w][WRITTEN_BIT-1:HOT_W], i_epoch);
     end
   end
 
@@ -379,6 +386,8 @@ module bic_meta_decide
     end
   end
 
+  // The written flag stands in for MIG none until the entry is replaced, because the entry
+  // RAM has no write port free in the cycle of a host hit.
   always_comb begin
     o_hot_write = 1'b0;
     o_hot_row   = i_hot_row;
@@ -386,12 +395,19 @@ module bic_meta_decide
       o_hot_write = 1'b1;
       for (int w = 0; w < META_WAYS; w++) begin
         if (hit_vector[w]) begin
-          o_hot_row[w] = {i_epoch, way_new_hot[w]};
+          o_hot_row[w] = {i_hot_row[w][WRITTEN_BIT] || host_write, i_epoch, way_new_hot[w]};
+        end
+      end
+    end else if (i_s2_req && mig_write) begin
+      o_hot_write = 1'b1;
+      for (int w = 0; w < META_WAYS; w++) begin
+        if (hit_vector[w]) begin
+          o_hot_row[w][WRITTEN_BIT] = 1'b0;
         end
       end
     end else if (i_fill_apply && !i_fill_err) begin
       o_hot_write = 1'b1;
-      o_hot_row[i_way] = {i_entry.epoch, i_entry.hot};
+      o_hot_row[i_way] = {1'b0, i_entry.epoch, i_entry.hot};
     end
   end
 
@@ -438,6 +454,7 @@ module bic_meta_decide
     s3_host_op_r <= is_host_op;
     s3_hot_r <= host_update ? new_hot : sel_hot;
     s3_epoch_r <= host_update ? i_epoch : sel_epoch;
+    s3_written_r <= !mig_write && (sel_written || host_write);
     s3_use_write_r <= mig_write;
     s3_write_entry_r <= i_entry;
     s3_page_r <= i_page;
@@ -458,6 +475,9 @@ module bic_meta_decide
     s3_entry = s3_use_write_r ? s3_write_entry_r : meta_entry_t'(s3_ram_entry);
     s3_entry.hot = s3_hot_r;
     s3_entry.epoch = s3_epoch_r;
+    if (s3_written_r && (s3_entry.mig == MIG_INCOMPRESSIBLE)) begin
+      s3_entry.mig = MIG_NONE;
+    end
   end
 
   assign o_rsp_valid = s3_req_r;
@@ -489,6 +509,9 @@ module bic_meta_decide
     o_wb_entry = meta_entry_t'(s3_ram_entry);
     o_wb_entry.hot = s3_hot_r;
     o_wb_entry.epoch = s3_epoch_r;
+    if (s3_written_r && (o_wb_entry.mig == MIG_INCOMPRESSIBLE)) begin
+      o_wb_entry.mig = MIG_NONE;
+    end
   end
 
   assign o_stat_hit = s3_req_r && s3_host_op_r && ((s3_status_r == MC_HIT) || (s3_status_r == MC_BAD));

@@ -1,7 +1,7 @@
 module bic_meta_hot
   import bic_pkg::*;
 #(
-    parameter int FIELD_W = HOT_W + EPOCH_W
+    parameter int FIELD_W = HOT_W + EPOCH_W + 1
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,

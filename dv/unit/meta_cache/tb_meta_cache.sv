@@ -354,6 +354,8 @@ module tb_meta_cache;
             expected = model[o.page];
             if (o.count) begin
               expected = hot_update(model[o.page], epoch_history[(o.issue_cycle+1)%EPOCH_HISTORY]);
+              // a write clears the incompressible mark
+              if (o.op == OP_HOST_WRITE && expected.mig == MIG_INCOMPRESSIBLE) expected.mig = MIG_NONE;
             end
             if (rsp.entry !== expected) begin
               fail($sformatf("page %0h entry %h expected %h", o.page, rsp.entry, expected));
@@ -1043,6 +1045,45 @@ module tb_meta_cache;
     end_test("no_count", start);
   endtask
 
+  // a host write clears the incompressible mark, and a commit sets it again
+  task automatic test_incompressible();
+    int start;
+    int page;
+    meta_entry_t e;
+    begin_test("incompressible", start);
+    page = page_at(230, 6);
+    e = '0;
+    e.tier = TIER_HOT;
+    e.mig = MIG_INCOMPRESSIBLE;
+    e.loc = cfg.pool[0].base + PTR_W'(8 * 5);
+    set_entry(page, e);
+    model_pin[page] = 0;
+    pin_busy[page] = 0;
+    enqueue(OP_HOST_READ, page);
+    drain("incompressible read");
+    if (model[page].mig != MIG_INCOMPRESSIBLE) fail("a read cleared the mark");
+    enqueue(OP_HOST_WRITE, page);
+    enqueue(OP_MIG_LOOKUP, page);
+    drain("incompressible write");
+    do_flush();
+    if (dram[page].mig != MIG_NONE) fail("a write left the mark in memory");
+    enqueue(OP_MIG_PIN, page);
+    drain("incompressible pin");
+    if (model_pin[page] == 0) fail("pin not granted");
+    pin_busy[page] = 1;
+    enqueue(OP_MIG_WRITE, page, 0, e);
+    enqueue(OP_HOST_READ, page);
+    drain("incompressible commit");
+    if (model[page].mig != MIG_INCOMPRESSIBLE) fail("the commit did not set the mark");
+    do_flush();
+    if (dram[page].mig != MIG_INCOMPRESSIBLE) fail("the mark of the commit is not in memory");
+    enqueue(OP_HOST_WRITE, page);
+    drain("incompressible second write");
+    do_flush();
+    if (dram[page].mig != MIG_NONE) fail("a write after the commit left the mark");
+    end_test("incompressible", start);
+  endtask
+
   // idle times around the old 8-bit wrap and at the end of the 16-bit stamp
   task automatic test_epoch_wrap();
     int start;
@@ -1277,6 +1318,7 @@ module tb_meta_cache;
     test_hotness();
     test_no_count();
     test_epoch_wrap();
+    test_incompressible();
     test_fill_error();
     test_validation();
     test_wb_error();

@@ -146,9 +146,6 @@ rate counts every cycle from the last input beat of a block to its last output l
 
 ## Known issues
 
-- A host write to a hot page marked incompressible does not clear the mark, so the
-  demotion scanner keeps skipping the page after it is written (tests
-  `demote_incompressible`, `demote_one_mb`, `demote_limits`, `demote_cap`).
 - The demotion scanner reads metadata from DRAM, so a hot page whose entry stays dirty in
   the metadata cache is not offered for demotion until the entry is written back
   (`demote_corpus`).
