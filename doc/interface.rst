@@ -370,6 +370,23 @@ pages on its own according to the hotness thresholds and the watermarks. Every m
 ends in exactly one write of the page's metadata entry, and the page's data is never
 changed by a migration.
 
+Demotions may be started while ``CTRL.ENABLE`` is set, the cap is not zero, more 3 KB
+extents than ``EXT_LOW_WM`` are free, and free frames have fallen below ``FRAME_LOW_WM``
+and not yet reached ``FRAME_HIGH_WM``. In that time a scanner reads the metadata region
+from DRAM, one 64-byte line at a time, wrapping over the host pages. It offers a hot page
+for demotion when its ``MIG`` is none and its ``HOT``, decayed to the current epoch, is at
+or below ``THRESH.DEMOTE``.
+
+The scanner sees DRAM only, so during the same time the metadata cache writes back its
+dirty entries without evicting them. It visits one set at a time, in cycles in which no
+request enters its lookup, and writes each dirty entry of the set as one 64-byte write
+with a 16-byte strobe. These writes are host class and are counted as metadata
+write-backs (statistics counter 8). A page whose entry is dirty in the cache becomes
+eligible once the cache has visited its set and that write has its B, the next time the
+scanner reads its line. The visits stop while every cycle brings a request, so under full
+host load a dirty entry may stay unseen. Two writes of one entry are never in flight at
+once.
+
 Memory traffic of policy migrations (migration class) is limited by the bandwidth cap.
 Every ``CAP_INTERVAL`` cycles the block adds ``CAP.BEATS`` tokens, at most 128 at a time,
 to a bucket that holds at most 128, and a migration-class burst of ``n`` beats is issued

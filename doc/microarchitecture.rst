@@ -171,7 +171,17 @@ one-port RAMs, one per way, because the macros have no write mask. Hotness field
 separate 1R1W array with a bypass for back-to-back updates of one set. Each hotness field
 also holds a written flag, which a host write hit sets and a fill or a migration commit
 clears. The entry RAM cannot be written in the cycle of a host hit, so stage 3 and the
-write-back path present ``MIG`` incompressible as none while the flag is set. Valid, dirty, pin
+write-back path present ``MIG`` incompressible as none while the flag is set.
+
+While the policy's demotion scanner is active (``i_clean``), ``bic_meta_flush`` also runs a
+cleaning walk. It takes a stage 1 slot only in a cycle without hold and without a request,
+and injects the same flush step that FLUSH uses, which writes back one dirty way and
+clears its dirty bit but leaves it valid. The walk wraps over the sets and starts a step
+only while two write-back slots are free, because the op in stage 2 may take one for a
+dirty victim. An entry cleaned this way can be dirtied and written back again before the
+first write has its B. ``bic_meta_wb`` therefore records, for each slot, the older slots of
+the same page and holds its request until all of them have their B, because the memory
+port may reorder two writes to one address. Valid, dirty, pin
 and pending bits are flops. A miss invalidates its victim, marks it pending, writes back a
 dirty victim as one beat with a 16-byte strobe, and reads the 64-byte line that holds the
 entry once any write-back of the same page has its B. Entries are validated when they are
@@ -306,9 +316,10 @@ the copy's cause, so parked writes complete with SLVERR.
 Demotion
 ~~~~~~~~
 
-The scanner reads entries from DRAM, so a page whose entry is dirty in the metadata cache
-is offered for demotion only after the entry has been written back by an eviction or a
-FLUSH. A demotion waits until the member set of its slot is empty without raising ``drain``, so
+The scanner reads entries from DRAM. While it runs (``o_scan_active`` of the policy
+unit), the metadata cache cleans its dirty entries in free pipeline cycles, so a page
+whose entry is dirty in the cache is offered once its set has been cleaned and the
+scanner reaches its line again. A demotion waits until the member set of its slot is empty without raising ``drain``, so
 every write accepted before the slot became visible has reached the frame, and then sends
 the frame to the compressor with the slot as tag. The result decides the rest.
 

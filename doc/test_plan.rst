@@ -250,7 +250,8 @@ against the model and ends with the ownership check.
      - Review findings
    * - ``demote_corpus``
      - three pages of every corpus, demoted with their entries still dirty in the cache,
-       then written back to hot, then demoted and written back again
+       then written back to hot, then demoted and written back again; the corpus tiers
+       are checked in the first pass only, because the write-back round changes every page
      - 
    * - ``demote_write_mid``
      - writes and reads at random delays of up to 120 cycles to 24 pages while they are
@@ -335,8 +336,9 @@ Unit tests
      - What is checked
    * - metadata cache
      - hits and misses, miss merge, eviction with a refill during the write-back, pin
-       limits, commit then FLUSH, INIT, epoch decay, fill and write-back errors, entry
-       validation, random streams
+       limits, commit then FLUSH, INIT, epoch decay, the incompressible mark cleared by a
+       write and set by a commit, the cleaning walk with and without traffic, fill and
+       write-back errors, entry validation, random streams with and without the walk
    * - hazard table and pipeline
      - same-line order, read sharing, one claim for two writes to one zero page, the drain
        deadlock case, slot abort, fill errors, sequence wrap, memory error records, random

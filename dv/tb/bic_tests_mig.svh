@@ -844,7 +844,8 @@
     demote_start(1024, 96, 24);
     write_corpora(100, 3, 300);
     demote_cycle("first pass, entries dirty in the cache", 1, 0);
-    demote_cycle("second pass");
+    // the write-back round of the first pass changed every page, so the corpus tiers no longer apply
+    demote_cycle("second pass", 0);
   endtask
 
   // host writes land at random delays while pages are being demoted

@@ -35,6 +35,7 @@ module bic_meta_cache
     output logic                       o_init_done,
     input  logic                       i_flush,
     output logic                       o_flush_done,
+    input  logic                       i_clean,
     output logic                       o_idle,
     output logic                       o_err_valid,
     output err_rec_t                   o_err,
@@ -186,6 +187,8 @@ module bic_meta_cache
     if (!hold_r) begin
       if (i_req_valid) begin
         s1_kind = KIND_REQ;
+      end else if (flush_inject) begin
+        s1_kind = KIND_FLUSH;
       end
     end else if (fill_head_valid) begin
       s1_kind = KIND_FILL;
@@ -211,6 +214,8 @@ module bic_meta_cache
       .i_rst_n        (i_rst_n),
       .i_init         (i_init),
       .i_flush        (i_flush),
+      .i_clean        (i_clean),
+      .i_free_cycle   (!hold_r && !i_req_valid),
       .i_hold         (hold_r),
       .i_fill_pending (fill_head_valid),
       .i_dirty_ways   (valid_r[flush_set] & dirty_r[flush_set]),
@@ -565,7 +570,8 @@ module bic_meta_cache
   end
 
   assign o_init_done = init_done_r;
-  assign o_idle = !mshr_busy && !wb_busy && !fill_busy && !flush_active && !o_rd_req_valid;
+  assign o_idle = !mshr_busy && !wb_busy && !fill_busy && !flush_active && !o_rd_req_valid &&
+      (s2_kind_r != KIND_FLUSH) && !s3_flush;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !hold_r)

@@ -7,6 +7,8 @@ module bic_meta_flush
     input  logic                  i_rst_n,
     input  logic                  i_init,
     input  logic                  i_flush,
+    input  logic                  i_clean,
+    input  logic                  i_free_cycle,
     input  logic                  i_hold,
     input  logic                  i_fill_pending,
     input  logic [ META_WAYS-1:0] i_dirty_ways,
@@ -32,10 +34,21 @@ module bic_meta_flush
   logic                 slot_ok;
   logic                 step;
 
-  // one dirty way per bubble, a write-back slot kept for the step already in stage 2
+  // One dirty way per bubble, a write-back slot kept for the step already in stage 2. The
+  // cleaning walk runs only in cycles without a lookup and always leaves one slot for the
+  // op in stage 2, which may evict a dirty way.
   assign candidates = i_dirty_ways & ~mask_r;
-  assign slot_ok = i_s2_flush ? (i_wb_free_count > WB_COUNT_W'(1)) : (i_wb_free_count != '0);
-  assign step = i_hold && !i_fill_pending && active_r && !scan_done_r;
+
+  always_comb begin
+    if (active_r) begin
+      step = i_hold && !i_fill_pending && !scan_done_r;
+      slot_ok = i_s2_flush ? (i_wb_free_count > WB_COUNT_W'(1)) : (i_wb_free_count != '0);
+    end else begin
+      step = i_clean && i_free_cycle;
+      slot_ok = i_wb_free_count > WB_COUNT_W'(1);
+    end
+  end
+
   assign o_inject = step && (candidates != '0) && slot_ok;
 
   always_comb begin
@@ -64,7 +77,7 @@ module bic_meta_flush
       end else if (step) begin
         if (candidates == '0) begin
           mask_r <= '0;
-          if (set_r == LAST_SET) begin
+          if (active_r && (set_r == LAST_SET)) begin
             scan_done_r <= 1'b1;
           end else begin
             set_r <= set_r + SET_W'(1);
@@ -84,8 +97,9 @@ module bic_meta_flush
   assign o_done = done_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject |-> i_hold && active_r)
-  else $error("bic_meta_flush: step outside a flush bubble");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inject |-> (i_hold && active_r) || (i_free_cycle && !active_r))
+  else $error("bic_meta_flush: step outside a flush bubble or a free cycle");
 `endif
 
 endmodule

@@ -43,9 +43,12 @@ module bic_meta_wb
   localparam logic [ENTRY_BYTES-1:0] ENTRY_STRB = '1;
 
   logic        [   SLOT_COUNT-1:0] valid_r;
-  logic        [       PAGE_W-1:0] page_r     [SLOT_COUNT];
-  logic        [   MEM_ADDR_W-1:0] addr_r     [SLOT_COUNT];
-  meta_entry_t                     entry_r    [SLOT_COUNT];
+  logic        [   SLOT_COUNT-1:0] wait_r      [SLOT_COUNT];
+  logic        [   SLOT_COUNT-1:0] same_page;
+  logic                            req_blocked;
+  logic        [       PAGE_W-1:0] page_r      [SLOT_COUNT];
+  logic        [   MEM_ADDR_W-1:0] addr_r      [SLOT_COUNT];
+  meta_entry_t                     entry_r     [SLOT_COUNT];
   /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
   logic                            req_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -108,6 +111,34 @@ module bic_meta_wb
     end
   end
 
+  // A cleaned entry can be dirtied and written back again while its first write is in
+  // flight. The memory port may reorder two writes of one address, so a slot waits for the
+  // B of every older slot of its page before its request is sent.
+  always_comb begin
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      same_page[s] = valid_r[s] && (page_r[s] == page_r[i_data_index]) &&
+          (s != int'(i_data_index)) && !(done && (done_index == SLOT_IDX_W'(s)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        wait_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (i_data_valid && (i_data_index == SLOT_IDX_W'(s))) begin
+          wait_r[s] <= same_page;
+        end else if (done) begin
+          wait_r[s][done_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign req_blocked = wait_r[req_index] != '0;
+
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       page_r[i_alloc_index] <= i_alloc_page;
@@ -129,17 +160,17 @@ module bic_meta_wb
       .o_ready(req_ready),
       .i_data (i_data_index),
       .o_valid(req_valid),
-      .i_ready(i_wr_req_ready),
+      .i_ready(i_wr_req_ready && !req_blocked),
       .o_data (req_index),
       .o_count(req_count)
   );
 
-  assign o_wr_req_valid = req_valid;
+  assign o_wr_req_valid = req_valid && !req_blocked;
   assign o_wr_req.addr = addr_r[req_index];
   assign o_wr_req.len = '0;
   assign o_wr_req.cls = CLS_HOST;
   assign o_wr_req.ctx = CTX_W'(req_index);
-  assign req_fire = req_valid && i_wr_req_ready;
+  assign req_fire = o_wr_req_valid && i_wr_req_ready;
   assign o_stat_wb = req_fire;
 
   bic_fifo #(
@@ -172,6 +203,29 @@ module bic_meta_wb
   assign o_busy = |valid_r;
 
 `ifndef SYNTHESIS
+  logic [SLOT_COUNT-1:0] sent_r;
+  logic [SLOT_COUNT-1:0] sent_same;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      sent_r <= '0;
+    end else begin
+      if (done) begin
+        sent_r[done_index] <= 1'b0;
+      end
+      if (req_fire) begin
+        sent_r[req_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOT_COUNT; s++) begin
+      sent_same[s] = sent_r[s] && (page_r[s] == page_r[req_index]) &&
+          !(done && (done_index == SLOT_IDX_W'(s)));
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> !valid_r[i_alloc_index])
   else $error("bic_meta_wb: allocation of a busy slot");
@@ -187,6 +241,9 @@ module bic_meta_wb
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done |-> valid_r[done_index])
   else $error("bic_meta_wb: response for a free slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> (sent_same == '0))
+  else $error("bic_meta_wb: two write-backs of one page in flight");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(req_count) + 32'(data_count) <= SLOT_COUNT)

@@ -32,6 +32,7 @@ module bic_policy
     input  logic                       i_rd_valid,
     input  mem_rd_info_t               i_rd_info,
     input  logic         [ DATA_W-1:0] i_rd_data,
+    output logic                       o_scan_active,
     output logic                       o_idle,
     output logic         [  STATS-1:0] o_stat
 );
@@ -127,6 +128,7 @@ module bic_policy
   assign o_promo_valid = promo_offer && promote_open;
   assign o_demote_valid = demote_offer && demote_open;
   assign o_idle = cand_idle && scan_idle;
+  assign o_scan_active = scan_active_r;
 
   // the policy counts nothing of its own
   assign o_stat = '0;

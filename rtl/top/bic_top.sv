@@ -258,6 +258,7 @@ module bic_top
   logic                                mig_idle;
   logic                                mem_idle;
   logic                                meta_idle;
+  logic                                policy_scan_active;
   logic                                alloc_idle;
   logic [POOLS-1:0][COUNT_W-1:0]       pool_free;
   logic [POOLS-1:0][COUNT_W-1:0]       pool_depth;
@@ -413,6 +414,7 @@ module bic_top
     .o_init_done    (meta_init_done),
     .i_flush        (meta_flush),
     .o_flush_done   (meta_flush_done),
+    .i_clean        (policy_scan_active),
     .o_idle         (meta_idle),
     .o_err_valid    (err_valid[ERR_META_SRC]),
     .o_err          (err[ERR_META_SRC]),
@@ -611,6 +613,7 @@ module bic_top
     .i_rd_valid        (rd_valid),
     .i_rd_info         (rd_info),
     .i_rd_data         (rd_data),
+    .o_scan_active     (policy_scan_active),
     .o_idle            (policy_idle),
     .o_stat            (policy_stat)
   );

@@ -74,6 +74,7 @@ module tb_meta_cache;
   logic                       init_done;
   logic                       flush;
   logic                       flush_done;
+  logic                       clean;
   logic                       idle;
   logic                       err_valid;
   err_rec_t                   err;
@@ -114,6 +115,7 @@ module tb_meta_cache;
       .o_init_done   (init_done),
       .i_flush       (flush),
       .o_flush_done  (flush_done),
+      .i_clean       (clean),
       .o_idle        (idle),
       .o_err_valid   (err_valid),
       .o_err         (err),
@@ -149,10 +151,12 @@ module tb_meta_cache;
   // reference model of the cache contents
   meta_entry_t model[int];
   bit model_dirty[int];
+  meta_entry_t model_history[int][$];
   bit model_evicted[int];
   int model_pin[int];
   bit pin_busy[int];
   bit flushing;
+  bit clean_used;
   int mshr_page[MSHRS];
   bit mshr_live[MSHRS];
   logic [EPOCH_W-1:0] epoch_history[EPOCH_HISTORY];
@@ -290,6 +294,13 @@ module tb_meta_cache;
     model[page] = e;
     model_dirty[page] = 0;
     model_evicted[page] = 0;
+    model_history[page] = {e};
+  endfunction
+
+  // a cleaning write-back may carry any value the entry held since the last write-back
+  function automatic void model_update(int page, meta_entry_t e);
+    model[page] = e;
+    model_history[page].push_back(e);
   endfunction
 
   function automatic int pins_in_set(int set, bit policy_only);
@@ -360,7 +371,7 @@ module tb_meta_cache;
             if (rsp.entry !== expected) begin
               fail($sformatf("page %0h entry %h expected %h", o.page, rsp.entry, expected));
             end
-            model[o.page] = expected;
+            model_update(o.page, expected);
             if (o.count) model_dirty[o.page] = 1;
             if (rsp.pin_ok) begin
               if (model_pin[o.page] != 0 || pins_in_set(set, 0) >= HOST_PIN_MAX) begin
@@ -396,7 +407,7 @@ module tb_meta_cache;
             expected.hot = model[o.page].hot;
             expected.epoch = model[o.page].epoch;
             if (rsp.entry !== expected) fail($sformatf("commit of %0h wrong entry", o.page));
-            model[o.page] = expected;
+            model_update(o.page, expected);
             model_dirty[o.page] = 1;
             model_pin[o.page] = 0;
             pin_busy[o.page] = 0;
@@ -568,12 +579,33 @@ module tb_meta_cache;
           if (!model.exists(page)) begin
             fail($sformatf("write-back of unknown page %0h", page));
           end else begin
-            if (!model_dirty[page]) fail($sformatf("write-back of clean page %0h", page));
-            if (w.data !== model[page]) begin
-              fail($sformatf("write-back of %0h holds %h expected %h", page, w.data, model[page]));
+            foreach (write_q[i]) begin
+              if (write_q[i].page == page) fail($sformatf("second write-back of %0h before the B", page));
             end
-            model_dirty[page] = 0;
-            if (!flushing) model_evicted[page] = 1;
+            if (clean || clean_used) begin
+              int found;
+              found = -1;
+              foreach (model_history[page][i]) begin
+                if (model_history[page][i] === w.data) found = i;
+              end
+              if (found < 0) begin
+                fail($sformatf("cleaning write-back of %0h holds %h, never a value of the entry", page, w.data));
+              end else begin
+                model_history[page] = model_history[page][found:$];
+              end
+              if (!model_dirty[page] && w.data !== model[page]) begin
+                fail($sformatf("write-back of clean page %0h", page));
+              end
+              model_dirty[page] = (w.data !== model[page]);
+            end else begin
+              if (!model_dirty[page]) fail($sformatf("write-back of clean page %0h", page));
+              if (w.data !== model[page]) begin
+                fail($sformatf("write-back of %0h holds %h expected %h", page, w.data, model[page]));
+              end
+              model_dirty[page] = 0;
+              model_history[page] = {model[page]};
+              if (!flushing) model_evicted[page] = 1;
+            end
           end
           w.due = cycle + $urandom_range(1, write_latency_max);
           w.ctx = a.ctx;
@@ -656,6 +688,7 @@ module tb_meta_cache;
     if (retry_wake) begin
       while (park_retry.size() != 0) ready_q.push_back(park_retry.pop_front());
     end
+    if (clean) clean_used = 1;
     memory_cycle();
 
     req_valid = 1'b0;
@@ -715,6 +748,7 @@ module tb_meta_cache;
     end
     if (write_q.size() != 0 || aw_q.size() != 0) fail("flush done before the last B");
     flushing = 0;
+    if (!clean) clean_used = 0;
     foreach (model[p]) begin
       if (model_dirty[p]) fail($sformatf("page %0h still dirty after flush", p));
       if (dram[p] !== model[p]) fail($sformatf("page %0h: memory %h model %h", p, dram[p], model[p]));
@@ -726,10 +760,12 @@ module tb_meta_cache;
     init = 1'b1;
     step();
     init = 1'b0;
+    clean_used = 0;
     if (!init_done) fail("init done missing");
     foreach (model[p]) begin
       model[p] = dram[p];
       model_dirty[p] = 0;
+      model_history[p] = {dram[p]};
       model_evicted[p] = 0;
       model_pin[p] = 0;
     end
@@ -752,6 +788,7 @@ module tb_meta_cache;
     s3_pin = 1'b0;
     init = 1'b0;
     flush = 1'b0;
+    clean = 1'b0;
     rd_valid = 1'b0;
     wr_rsp_valid = 1'b0;
     rd_req_ready = 1'b0;
@@ -771,6 +808,7 @@ module tb_meta_cache;
     foreach (model[p]) begin
       model[p] = dram[p];
       model_dirty[p] = 0;
+      model_history[p] = {dram[p]};
       model_evicted[p] = 0;
       model_pin[p] = 0;
       pin_busy[p] = 0;
@@ -1084,6 +1122,46 @@ module tb_meta_cache;
     end_test("incompressible", start);
   endtask
 
+  // the cleaning walk writes dirty entries back in free cycles and keeps them cached
+  task automatic test_clean();
+    int start;
+    int pages[12];
+    int wb_before;
+    begin_test("clean", start);
+    do_flush();
+    for (int t = 0; t < 12; t++) begin
+      pages[t] = page_at(20 + 37 * t, 13);
+      place(pages[t]);
+      enqueue(OP_HOST_WRITE, pages[t]);
+    end
+    drain("clean warm");
+    read_count.delete();
+    wb_before = expect_wb;
+    clean = 1'b1;
+    repeat (3 * META_SETS) step();
+    drain("clean walk");
+    clean = 1'b0;
+    if (expect_wb - wb_before != 12) fail($sformatf("%0d write-backs for 12 dirty entries", expect_wb - wb_before));
+    foreach (pages[t]) begin
+      if (model_dirty[pages[t]]) fail($sformatf("page %0h still dirty after the walk", pages[t]));
+      if (dram[pages[t]] !== model[pages[t]]) fail($sformatf("page %0h not written back", pages[t]));
+    end
+
+    // the entries stay cached, and a write in the walk dirties them again
+    clean = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      foreach (pages[t]) enqueue((t + round) % 2 ? OP_HOST_WRITE : OP_HOST_READ, pages[t]);
+      repeat (40) step();
+    end
+    drain("clean traffic");
+    clean = 1'b0;
+    foreach (pages[t]) begin
+      if (read_count.exists(pages[t])) fail($sformatf("page %0h was filled again after the walk", pages[t]));
+    end
+    do_flush();
+    end_test("clean", start);
+  endtask
+
   // idle times around the old 8-bit wrap and at the end of the 16-bit stamp
   task automatic test_epoch_wrap();
     int start;
@@ -1212,7 +1290,7 @@ module tb_meta_cache;
   endtask
 
   // random op streams on fixed seeds
-  task automatic test_random(int seed, int ops, bit with_reset);
+  task automatic test_random(int seed, int ops, bit with_reset, bit with_clean = 0);
     int start;
     int pool[$];
     int issued;
@@ -1222,6 +1300,7 @@ module tb_meta_cache;
     begin_test(name, start);
     void'($urandom(seed));
     s3_pin_percent = 25;
+    clean = with_clean;
     issue_percent = 60 + $urandom_range(0, 40);
     ready_percent = 50 + $urandom_range(0, 50);
     read_latency_max = 2 + $urandom_range(0, 60);
@@ -1263,6 +1342,7 @@ module tb_meta_cache;
       if ($urandom_range(0, 299) == 0) epoch = epoch + EPOCH_W'($urandom_range(1, 3));
       if (with_reset && issued == ops / 2) begin
         apply_reset(pool[0]);
+        clean = with_clean;
         issued++;
       end
       step();
@@ -1273,6 +1353,7 @@ module tb_meta_cache;
     end
     drain(name);
     unpin_all();
+    clean = 1'b0;
     do_flush();
     do_init();
     end_test(name, start);
@@ -1319,6 +1400,7 @@ module tb_meta_cache;
     test_no_count();
     test_epoch_wrap();
     test_incompressible();
+    test_clean();
     test_fill_error();
     test_validation();
     test_wb_error();
@@ -1326,9 +1408,11 @@ module tb_meta_cache;
     test_random(22, 4000, 0);
     test_random(33, 4000, 1);
     test_random(44, 6000, 0);
+    test_random(55, 6000, 0, 1);
+    test_random(66, 4000, 1, 1);
     // longer soak runs on request, outside the default test
     if ($value$plusargs("soak=%d", soak)) begin
-      for (int i = 0; i < soak; i++) test_random(1000 + i, 6000, i % 3 == 0);
+      for (int i = 0; i < soak; i++) test_random(1000 + i, 6000, i % 3 == 0, i % 2 == 0);
     end
 
     $display("cycles %0d, retries %0d, pin refusals %0d, stage 3 pins %0d, bad %0d", cycle,

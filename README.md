@@ -46,7 +46,8 @@ Working in `bic_top` and tested at the top level:
 - Acceptance-order memory semantics across tiers and migrations: every read returns the
   latest write accepted before it. A hazard table of 128 tag entries and 8 migration
   entries parks and replays conflicting requests.
-- Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning).
+- Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning), which
+  cleans its dirty entries in free cycles while the demotion scanner runs.
 - Zero pages: reads return zeros without a memory access, and the first write gives the
   page a frame through a zero-page fill.
 - Cold reads: one decompressor job per 1 KB block the burst covers, critical block first,
@@ -146,12 +147,10 @@ rate counts every cycle from the last input beat of a block to its last output l
 
 ## Known issues
 
-- The demotion scanner reads metadata from DRAM, so a hot page whose entry stays dirty in
-  the metadata cache is not offered for demotion until the entry is written back
-  (`demote_corpus`).
 - `demote_small_hot` expects OKAY for writes that promote pages back with only 16 frames,
-  where the block may refuse a promotion with SLVERR because no frame is free. The test's
-  expectation has not been checked against the free count.
+  where the block may refuse a promotion with SLVERR because no frame is free. The test
+  passes on its seed since dirty entries reach the scanner, but its expectation has not
+  been checked against the free count.
 - The decompressor produces 12.4 bytes per cycle on a block of bare 4-byte matches against
   16, because two matches in one window often need the same history bank of both read
   ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
