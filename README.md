@@ -181,7 +181,7 @@ rate counts every cycle from the last input beat of a block to its last output l
   example a demotion offered again from a stale DRAM line one cycle after the first
   demotion of the page committed. The slot then releases without an unpin, the page stays
   pinned, and a later host write to it is retried for ever. No committed test hits the
-  window, but a change of the cleaning walk's timing made `demote_zero_pages` hang on it.
+  window. It was seen in `demote_zero_pages` with a different timing of the cleaning walk.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
   and misses to that set keep evicting fresh fills. The random tests always progressed.
 - In the fatal state, up to three R beats and one B already queued at the host port are
