@@ -46,6 +46,7 @@ module bic_meta_cache
   localparam int WB_W = $clog2(WB_SLOTS);
   localparam int WB_COUNT_W = $clog2(WB_SLOTS + 1);
   localparam int FIELD_W = HOT_W + EPOCH_W + 1;
+  localparam int TAG_WORD_W = META_TAG_W + 1;
   localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
 
   typedef enum logic [1:0] {
@@ -67,10 +68,8 @@ module bic_meta_cache
   // state flops
   logic        [ META_WAYS-1:0]              valid_r          [META_SETS];
   logic        [ META_WAYS-1:0]              dirty_r          [META_SETS];
-  logic        [ META_WAYS-1:0]              pending_r        [META_SETS];
   logic        [ META_WAYS-1:0]              pin_r            [META_SETS];
   logic        [ META_WAYS-1:0]              pin_host_r       [META_SETS];
-  logic        [ META_WAYS-1:0]              bad_r            [META_SETS];
 
   // control
   logic                                      hold_r;
@@ -122,16 +121,15 @@ module bic_meta_cache
   logic        [ META_WAYS-1:0]              row_bad;
   logic        [ META_WAYS-1:0]              next_valid;
   logic        [ META_WAYS-1:0]              next_dirty;
-  logic        [ META_WAYS-1:0]              next_pending;
   logic        [ META_WAYS-1:0]              next_pin;
   logic        [ META_WAYS-1:0]              next_pin_host;
-  logic        [ META_WAYS-1:0]              next_bad;
   logic                                      pin_apply;
   logic        [     WAY_W-1:0]              pin_way;
   logic        [    PAGE_W-1:0]              s3_page;
   logic                                      s3_flush;
 
   // RAM ports
+  logic        [TAG_WORD_W-1:0]              tag_word         [META_WAYS];
   logic        [META_TAG_W-1:0]              tag_rdata        [META_WAYS];
   logic        [   ENTRY_W-1:0]              entry_rdata      [META_WAYS];
   logic        [ META_WAYS-1:0][FIELD_W-1:0] hot_row;
@@ -244,7 +242,7 @@ module bic_meta_cache
 
   assign o_hold = hold_nxt;
 
-  // tag RAMs, written only by a fill
+  // tag RAMs with the bad flag of the entry, written only by a fill
   for (genvar w = 0; w < META_WAYS; w++) begin : g_tag
     logic enable;
     logic write;
@@ -252,16 +250,19 @@ module bic_meta_cache
     assign enable = (s1_kind == KIND_REQ) || (s1_kind == KIND_FLUSH) || write;
 
     bic_ram_1p #(
-        .WIDTH(META_TAG_W),
+        .WIDTH(TAG_WORD_W),
         .DEPTH(META_SETS)
     ) u_tag (
         .i_clk  (i_clk),
         .i_en   (enable),
         .i_we   (write),
         .i_addr (s1_set),
-        .i_wdata(fill_page[PAGE_W-1:SET_W]),
-        .o_rdata(tag_rdata[w])
+        .i_wdata({fill_head_bad, fill_page[PAGE_W-1:SET_W]}),
+        .o_rdata(tag_word[w])
     );
+
+    assign tag_rdata[w] = tag_word[w][META_TAG_W-1:0];
+    assign row_bad[w]   = tag_word[w][META_TAG_W];
   end
 
   bic_meta_hot #(
@@ -318,10 +319,8 @@ module bic_meta_cache
 
   assign row_valid = valid_r[s2_set];
   assign row_dirty = dirty_r[s2_set];
-  assign row_pending = pending_r[s2_set];
   assign row_pin = pin_r[s2_set];
   assign row_pin_host = pin_host_r[s2_set];
-  assign row_bad = bad_r[s2_set];
 
   bic_meta_decide #(
       .WB_SLOTS(WB_SLOTS),
@@ -340,7 +339,6 @@ module bic_meta_cache
       .i_count          (s2_count_r),
       .i_entry          (s2_entry_r),
       .i_way            (s2_way_r),
-      .i_fill_bad       (s2_bad_r),
       .i_fill_err       (s2_err_r),
       .i_match          (s2_match_r),
       .i_tag            (tag_rdata),
@@ -352,10 +350,8 @@ module bic_meta_cache
       .i_row_bad        (row_bad),
       .o_next_valid     (next_valid),
       .o_next_dirty     (next_dirty),
-      .o_next_pending   (next_pending),
       .o_next_pin       (next_pin),
       .o_next_pin_host  (next_pin_host),
-      .o_next_bad       (next_bad),
       .i_hot_row        (hot_row),
       .o_hot_write      (hot_write),
       .o_hot_row        (hot_write_row),
@@ -393,19 +389,15 @@ module bic_meta_cache
       for (int s = 0; s < META_SETS; s++) begin
         valid_r[s] <= '0;
         dirty_r[s] <= '0;
-        pending_r[s] <= '0;
         pin_r[s] <= '0;
         pin_host_r[s] <= '0;
-        bad_r[s] <= '0;
       end
     end else begin
       if (s2_kind_r != KIND_NONE) begin
         valid_r[s2_set] <= next_valid;
         dirty_r[s2_set] <= next_dirty;
-        pending_r[s2_set] <= next_pending;
         pin_r[s2_set] <= next_pin;
         pin_host_r[s2_set] <= next_pin_host;
-        bad_r[s2_set] <= next_bad;
       end
       if (pin_apply) begin
         pin_r[s3_page[SET_W-1:0]][pin_way] <= 1'b1;
@@ -453,6 +445,8 @@ module bic_meta_cache
       .i_init         (i_init),
       .i_lookup_page  (i_req.page),
       .o_lookup_match (lookup_match),
+      .i_row_set      (s2_set),
+      .o_row_pending  (row_pending),
       .o_valid        (mshr_valid),
       .o_free_ok      (mshr_free_ok),
       .o_free_index   (mshr_free_index),

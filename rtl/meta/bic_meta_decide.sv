@@ -18,7 +18,6 @@ module bic_meta_decide
     input  logic                                      i_count,
     input  meta_entry_t                               i_entry,
     input  logic        [     WAY_W-1:0]              i_way,
-    input  logic                                      i_fill_bad,
     input  logic                                      i_fill_err,
     input  logic        [     MSHRS-1:0]              i_match,
     input  logic        [META_TAG_W-1:0]              i_tag            [META_WAYS],
@@ -30,10 +29,8 @@ module bic_meta_decide
     input  logic        [ META_WAYS-1:0]              i_row_bad,
     output logic        [ META_WAYS-1:0]              o_next_valid,
     output logic        [ META_WAYS-1:0]              o_next_dirty,
-    output logic        [ META_WAYS-1:0]              o_next_pending,
     output logic        [ META_WAYS-1:0]              o_next_pin,
     output logic        [ META_WAYS-1:0]              o_next_pin_host,
-    output logic        [ META_WAYS-1:0]              o_next_bad,
     input  logic        [ META_WAYS-1:0][FIELD_W-1:0] i_hot_row,
     output logic                                      o_hot_write,
     output logic        [ META_WAYS-1:0][FIELD_W-1:0] o_hot_row,
@@ -315,18 +312,14 @@ module bic_meta_decide
   always_comb begin
     o_next_valid = i_row_valid;
     o_next_dirty = i_row_dirty;
-    o_next_pending = i_row_pending;
     o_next_pin = i_row_pin;
     o_next_pin_host = i_row_pin_host;
-    o_next_bad = i_row_bad;
     if (i_s2_req) begin
       if (allocate) begin
         o_next_valid[victim_way] = 1'b0;
         o_next_dirty[victim_way] = 1'b0;
-        o_next_pending[victim_way] = 1'b1;
         o_next_pin[victim_way] = 1'b0;
         o_next_pin_host[victim_way] = 1'b0;
-        o_next_bad[victim_way] = 1'b0;
       end
       if (host_update || mig_write) begin
         o_next_dirty = o_next_dirty | hit_vector;
@@ -342,10 +335,8 @@ module bic_meta_decide
     end else if (i_fill_apply) begin
       o_next_valid[i_way] = !i_fill_err;
       o_next_dirty[i_way] = 1'b0;
-      o_next_pending[i_way] = 1'b0;
       o_next_pin[i_way] = 1'b0;
       o_next_pin_host[i_way] = 1'b0;
-      o_next_bad[i_way] = i_fill_bad;
     end else if (i_s2_flush) begin
       o_next_dirty[i_way] = 1'b0;
     end

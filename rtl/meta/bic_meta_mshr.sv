@@ -11,6 +11,8 @@ module bic_meta_mshr
     input  logic                            i_init,
     input  logic     [          PAGE_W-1:0] i_lookup_page,
     output logic     [           MSHRS-1:0] o_lookup_match,
+    input  logic     [           SET_W-1:0] i_row_set,
+    output logic     [       META_WAYS-1:0] o_row_pending,
     output logic     [           MSHRS-1:0] o_valid,
     output logic                            o_free_ok,
     output logic     [          MSHR_W-1:0] o_free_index,
@@ -59,6 +61,16 @@ module bic_meta_mshr
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       o_lookup_match[m] = valid_r[m] && (page_r[m] == i_lookup_page);
+    end
+  end
+
+  // ways of a set that wait for their fill
+  always_comb begin
+    o_row_pending = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (valid_r[m] && (page_r[m][SET_W-1:0] == i_row_set)) begin
+        o_row_pending[way_r[m]] = 1'b1;
+      end
     end
   end
 
