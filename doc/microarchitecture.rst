@@ -168,10 +168,22 @@ Metadata cache
 
 ``bic_meta_cache`` holds 2,048 entries in 512 sets of 4 ways. Entries and tags are in
 one-port RAMs, one per way, because the macros have no write mask. Hotness fields are in a
-separate 1R1W array with a bypass for back-to-back updates of one set. Each hotness field
-also holds a written flag, which a host write hit sets and a fill or a migration commit
-clears. The entry RAM cannot be written in the cycle of a host hit, so stage 3 and the
-write-back path present ``MIG`` incompressible as none while the flag is set.
+separate 1R1W array with a bypass for back-to-back updates of one set. Valid, dirty and pin
+bits are flops. The bad flag of an entry is kept beside its tag, and the pending ways of a
+set are found by comparing the set with the 16 miss registers. A miss invalidates its
+victim, records the victim way in its miss register, writes back a dirty victim as one beat
+with a 16-byte strobe, and reads the 64-byte line that holds the entry once any write-back
+of the same page has its B. Entries are validated when they are filled, so validation is
+never on the stage 3 path. Fills and tag writes use bubbles that the cache requests on
+``hold``. The tag, entry and hotness arrays, the state flops and the stage 1 and stage 2
+registers are in ``bic_meta_cache``. The stage 2 decision, the victim choice and the stage
+3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets is in
+``bic_meta_flush``.
+
+Each hotness field also holds a written flag, which a host write hit sets and a fill or a
+migration commit clears. The entry RAM cannot be written in the cycle of a host hit, so
+stage 3 and the write-back path present ``MIG`` incompressible as none while the flag is
+set.
 
 While the policy's demotion scanner is active (``i_clean``), ``bic_meta_flush`` also runs a
 cleaning walk. It takes a stage 1 slot only in a cycle without hold and without a request,
@@ -181,15 +193,7 @@ only while two write-back slots are free, because the op in stage 2 may take one
 dirty victim. An entry cleaned this way can be dirtied and written back again before the
 first write has its B. ``bic_meta_wb`` therefore records, for each slot, the older slots of
 the same page and holds its request until all of them have their B, because the memory
-port may reorder two writes to one address. Valid, dirty, pin
-and pending bits are flops. A miss invalidates its victim, marks it pending, writes back a
-dirty victim as one beat with a 16-byte strobe, and reads the 64-byte line that holds the
-entry once any write-back of the same page has its B. Entries are validated when they are
-filled, so validation is never on the stage 3 path. Fills and tag writes use bubbles that
-the cache requests on ``hold``. The tag, entry and hotness arrays, the state flops and the
-stage 1 and stage 2 registers are in ``bic_meta_cache``. The stage 2 decision, the victim
-choice and the stage 3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets
-is in ``bic_meta_flush``.
+port may reorder two writes to one address.
 
 Memory port
 -----------
