@@ -370,9 +370,9 @@ pages on its own according to the hotness thresholds and the watermarks. Every m
 ends in exactly one write of the page's metadata entry, and the page's data is never
 changed by a migration.
 
-Demotions may be started while ``CTRL.ENABLE`` is set, the cap is not zero, more 3 KB
-extents than ``EXT_LOW_WM`` are free, and free frames have fallen below ``FRAME_LOW_WM``
-and not yet reached ``FRAME_HIGH_WM``. In that time a scanner reads the metadata region
+Demotions may be started while ``CTRL.ENABLE`` is set, the block is not in the fatal
+state, the cap is not zero, more 3 KB extents than ``EXT_LOW_WM`` are free, and free frames
+have fallen below ``FRAME_LOW_WM`` and not yet reached ``FRAME_HIGH_WM``. In that time a scanner reads the metadata region
 from DRAM, one 64-byte line at a time, wrapping over the host pages. It offers a hot page
 for demotion when its ``MIG`` is none and its ``HOT``, decayed to the current epoch, is at
 or below ``THRESH.DEMOTE``.
