@@ -56,6 +56,7 @@ module tb_policy;
   mem_rd_info_t               rd_info;
   logic         [ DATA_W-1:0] rd_data;
   logic                       idle;
+  logic                       scan_active;
   logic         [  STATS-1:0] stat;
 
   bic_policy dut (
@@ -85,6 +86,7 @@ module tb_policy;
       .i_rd_valid        (rd_valid),
       .i_rd_info         (rd_info),
       .i_rd_data         (rd_data),
+      .o_scan_active     (scan_active),
       .o_idle            (idle),
       .o_stat            (stat)
   );
@@ -804,6 +806,15 @@ module tb_policy;
     lines = scan_lines.size() - start_lines;
   endtask
 
+  // the cache cleans its entries exactly while the scanner may run
+  task automatic check_active(input bit expected, inout int errors);
+    if (scan_active !== expected) begin
+      $display("ERROR scan active %0b, expected %0b with %0d free frames", scan_active, expected,
+               frame_free);
+      errors++;
+    end
+  endtask
+
   task automatic test_scan_watermarks();
     int errors;
     int lines;
@@ -820,6 +831,7 @@ module tb_policy;
     // between the watermarks nothing starts
     frame_free = 150;
     count_lines(100, lines);
+    check_active(0, errors);
     if (lines != 0) begin
       $display("ERROR scan started between the watermarks");
       errors++;
@@ -827,12 +839,14 @@ module tb_policy;
     frame_free = 99;
     step(4);
     count_lines(100, lines);
+    check_active(1, errors);
     if (lines < 10) begin
       $display("ERROR scan did not start below the low watermark (%0d lines)", lines);
       errors++;
     end
     frame_free = 199;
     count_lines(100, lines);
+    check_active(1, errors);
     if (lines < 10) begin
       $display("ERROR scan stopped below the high watermark");
       errors++;
@@ -840,12 +854,14 @@ module tb_policy;
     frame_free = 200;
     step(4);
     count_lines(100, lines);
+    check_active(0, errors);
     if (lines > 1) begin
       $display("ERROR scan ran at the high watermark (%0d lines)", lines);
       errors++;
     end
     frame_free = 150;
     count_lines(100, lines);
+    check_active(0, errors);
     if (lines != 0) begin
       $display("ERROR scan restarted above the low watermark");
       errors++;
@@ -855,6 +871,7 @@ module tb_policy;
     ext_free   = 10;
     step(4);
     count_lines(100, lines);
+    check_active(0, errors);
     if (lines > 1) begin
       $display("ERROR scan ran with extents at their watermark");
       errors++;
@@ -862,6 +879,7 @@ module tb_policy;
     ext_free = 11;
     step(4);
     count_lines(100, lines);
+    check_active(1, errors);
     if (lines < 10) begin
       $display("ERROR scan did not run with extents above their watermark");
       errors++;
@@ -871,6 +889,7 @@ module tb_policy;
     cfg.cap_beats = '0;
     step(4);
     count_lines(100, lines);
+    check_active(0, errors);
     if (lines > 1) begin
       $display("ERROR scan ran at cap zero");
       errors++;
@@ -878,6 +897,7 @@ module tb_policy;
     cfg.cap_beats = 16'd1;
     step(4);
     count_lines(100, lines);
+    check_active(1, errors);
     if (lines < 10) begin
       $display("ERROR scan did not run with a small cap");
       errors++;
@@ -885,6 +905,7 @@ module tb_policy;
     cfg.enable = 1'b0;
     step(4);
     count_lines(100, lines);
+    check_active(0, errors);
     if (lines > 1) begin
       $display("ERROR scan ran while disabled");
       errors++;
