@@ -484,9 +484,13 @@ Each of the six allocator pools caches 32 pointers of 27 bits in flops. A refill
 of them at once from a memory line and allocation reads one at a moving position, so
 before mapping 20,431 of the 23,586 gates of a pool are multiplexers on 864 flop bits.
 
-The metadata cache holds the valid, dirty, pin and pending bits of all 2,048 entries in
-flops (about 12,700 bits in the cache module alone). A lookup reads the bits of one set
-of 512 through wide multiplexers, which account for 30,928 generic gates.
+The metadata cache holds the valid, dirty, pin and host-pin bits of all 2,048 entries in
+flops. A lookup reads the bits of one set of 512 through wide multiplexers. Moving the
+pending bits into the miss registers and the bad flags into the tag RAMs took the cache
+from 74,255 to 62,444 generic cells in ``make size`` (flops from 19,589 to 15,493, with the
+same macros). The other bits stay in flops because INIT clears every valid bit at once,
+the walks read the valid and dirty bits of a set in stage 1 to choose their steps, and a
+pin is set from stage 3 in the same cycle as stage 2 writes its own set.
 
 Cold tier connections
 ---------------------

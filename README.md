@@ -172,8 +172,8 @@ rate counts every cycle from the last input beat of a block to its last output l
   path from that input through the window planner. The registered version has not been
   synthesized.
 - The three largest units keep their state in flops: the hazard table of the host port
-  (128 entries compared with every request), the per-entry state bits of the metadata
-  cache and the pointer caches of the allocator. None of them has been moved into RAM.
+  (128 entries compared with every request), the valid, dirty and pin bits of every
+  metadata cache entry and the pointer caches of the allocator.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
 - A policy pin can leak. The cache sets the pin of a `MIG_PIN` that hits in stage 2, but
