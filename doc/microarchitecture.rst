@@ -169,15 +169,32 @@ Metadata cache
 
 ``bic_meta_cache`` holds 2,048 entries in 512 sets of 4 ways. Entries and tags are in
 one-port RAMs, one per way, because the macros have no write mask. Hotness fields are in a
-separate 1R1W array with a bypass for back-to-back updates of one set. Valid, dirty, pin
-and pending bits are flops. A miss invalidates its victim, marks it pending, writes back a
-dirty victim as one beat with a 16-byte strobe, and reads the 64-byte line that holds the
-entry once any write-back of the same page has its B. Entries are validated when they are
-filled, so validation is never on the stage 3 path. Fills and tag writes use bubbles that
-the cache requests on ``hold``. The tag, entry and hotness arrays, the state flops and the
-stage 1 and stage 2 registers are in ``bic_meta_cache``. The stage 2 decision, the victim
-choice and the stage 3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets
-is in ``bic_meta_flush``.
+separate 1R1W array with a bypass for back-to-back updates of one set. Valid, dirty and pin
+bits are flops. The bad flag of an entry is kept beside its tag, and the pending ways of a
+set are found by comparing the set with the 16 miss registers. A miss invalidates its
+victim, records the victim way in its miss register, writes back a dirty victim as one beat
+with a 16-byte strobe, and reads the 64-byte line that holds the entry once any write-back
+of the same page has its B. Entries are validated when they are filled, so validation is
+never on the stage 3 path. Fills and tag writes use bubbles that the cache requests on
+``hold``. The tag, entry and hotness arrays, the state flops and the stage 1 and stage 2
+registers are in ``bic_meta_cache``. The stage 2 decision, the victim choice and the stage
+3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets is in
+``bic_meta_flush``.
+
+Each hotness field also holds a written flag, which a host write hit sets and a fill or a
+migration commit clears. The entry RAM cannot be written in the cycle of a host hit, so
+stage 3 and the write-back path present ``MIG`` incompressible as none while the flag is
+set.
+
+While the policy's demotion scanner is active (``i_clean``), ``bic_meta_flush`` also runs a
+cleaning walk. It takes a stage 1 slot only in a cycle without hold and without a request,
+and injects the same flush step that FLUSH uses, which writes back one dirty way and
+clears its dirty bit but leaves it valid. The walk wraps over the sets and starts a step
+only while two write-back slots are free, because the op in stage 2 may take one for a
+dirty victim. An entry cleaned this way can be dirtied and written back again before the
+first write has its B. ``bic_meta_wb`` therefore records, for each slot, the older slots of
+the same page and holds its request until all of them have their B, because the memory
+port may reorder two writes to one address.
 
 Memory port
 -----------
@@ -306,9 +323,10 @@ the copy's cause, so parked writes complete with SLVERR.
 Demotion
 ~~~~~~~~
 
-The scanner reads entries from DRAM, so a page whose entry is dirty in the metadata cache
-is offered for demotion only after the entry has been written back by an eviction or a
-FLUSH. A demotion waits until the member set of its slot is empty without raising ``drain``, so
+The scanner reads entries from DRAM. While it runs (``o_scan_active`` of the policy
+unit), the metadata cache cleans its dirty entries in free pipeline cycles, so a page
+whose entry is dirty in the cache is offered once its set has been cleaned and the
+scanner reaches its line again. A demotion waits until the member set of its slot is empty without raising ``drain``, so
 every write accepted before the slot became visible has reached the frame, and then sends
 the frame to the compressor with the slot as tag. The result decides the rest.
 
@@ -528,9 +546,13 @@ The changes are listed below with the gates each one removed.
    * - A load no longer clears the error fields, which only a park makes readable.
      - 1,792
 
-The metadata cache holds the valid, dirty, pin and pending bits of all 2,048 entries in
-flops (about 12,700 bits in the cache module alone). A lookup reads the bits of one set
-of 512 through wide multiplexers, which account for 30,928 generic gates.
+The metadata cache holds the valid, dirty, pin and host-pin bits of all 2,048 entries in
+flops. A lookup reads the bits of one set of 512 through wide multiplexers. Moving the
+pending bits into the miss registers and the bad flags into the tag RAMs took the cache
+from 74,255 to 62,444 generic cells in ``make size`` (flops from 19,589 to 15,493, with the
+same macros). The other bits stay in flops because INIT clears every valid bit at once,
+the walks read the valid and dirty bits of a set in stage 1 to choose their steps, and a
+pin is set from stage 3 in the same cycle as stage 2 writes its own set.
 
 Cold tier connections
 ---------------------

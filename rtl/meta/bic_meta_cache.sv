@@ -35,6 +35,7 @@ module bic_meta_cache
     output logic                       o_init_done,
     input  logic                       i_flush,
     output logic                       o_flush_done,
+    input  logic                       i_clean,
     output logic                       o_idle,
     output logic                       o_err_valid,
     output err_rec_t                   o_err,
@@ -44,7 +45,8 @@ module bic_meta_cache
   localparam int WB_SLOTS = 16;
   localparam int WB_W = $clog2(WB_SLOTS);
   localparam int WB_COUNT_W = $clog2(WB_SLOTS + 1);
-  localparam int FIELD_W = HOT_W + EPOCH_W;
+  localparam int FIELD_W = HOT_W + EPOCH_W + 1;
+  localparam int TAG_WORD_W = META_TAG_W + 1;
   localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
 
   typedef enum logic [1:0] {
@@ -66,10 +68,8 @@ module bic_meta_cache
   // state flops
   logic        [ META_WAYS-1:0]              valid_r          [META_SETS];
   logic        [ META_WAYS-1:0]              dirty_r          [META_SETS];
-  logic        [ META_WAYS-1:0]              pending_r        [META_SETS];
   logic        [ META_WAYS-1:0]              pin_r            [META_SETS];
   logic        [ META_WAYS-1:0]              pin_host_r       [META_SETS];
-  logic        [ META_WAYS-1:0]              bad_r            [META_SETS];
 
   // control
   logic                                      hold_r;
@@ -121,16 +121,15 @@ module bic_meta_cache
   logic        [ META_WAYS-1:0]              row_bad;
   logic        [ META_WAYS-1:0]              next_valid;
   logic        [ META_WAYS-1:0]              next_dirty;
-  logic        [ META_WAYS-1:0]              next_pending;
   logic        [ META_WAYS-1:0]              next_pin;
   logic        [ META_WAYS-1:0]              next_pin_host;
-  logic        [ META_WAYS-1:0]              next_bad;
   logic                                      pin_apply;
   logic        [     WAY_W-1:0]              pin_way;
   logic        [    PAGE_W-1:0]              s3_page;
   logic                                      s3_flush;
 
   // RAM ports
+  logic        [TAG_WORD_W-1:0]              tag_word         [META_WAYS];
   logic        [META_TAG_W-1:0]              tag_rdata        [META_WAYS];
   logic        [   ENTRY_W-1:0]              entry_rdata      [META_WAYS];
   logic        [ META_WAYS-1:0][FIELD_W-1:0] hot_row;
@@ -186,6 +185,8 @@ module bic_meta_cache
     if (!hold_r) begin
       if (i_req_valid) begin
         s1_kind = KIND_REQ;
+      end else if (flush_inject) begin
+        s1_kind = KIND_FLUSH;
       end
     end else if (fill_head_valid) begin
       s1_kind = KIND_FILL;
@@ -211,6 +212,8 @@ module bic_meta_cache
       .i_rst_n        (i_rst_n),
       .i_init         (i_init),
       .i_flush        (i_flush),
+      .i_clean        (i_clean),
+      .i_free_cycle   (!hold_r && !i_req_valid),
       .i_hold         (hold_r),
       .i_fill_pending (fill_head_valid),
       .i_dirty_ways   (valid_r[flush_set] & dirty_r[flush_set]),
@@ -239,7 +242,7 @@ module bic_meta_cache
 
   assign o_hold = hold_nxt;
 
-  // tag RAMs, written only by a fill
+  // tag RAMs with the bad flag of the entry, written only by a fill
   for (genvar w = 0; w < META_WAYS; w++) begin : g_tag
     logic enable;
     logic write;
@@ -247,19 +250,24 @@ module bic_meta_cache
     assign enable = (s1_kind == KIND_REQ) || (s1_kind == KIND_FLUSH) || write;
 
     bic_ram_1p #(
-        .WIDTH(META_TAG_W),
+        .WIDTH(TAG_WORD_W),
         .DEPTH(META_SETS)
     ) u_tag (
         .i_clk  (i_clk),
         .i_en   (enable),
         .i_we   (write),
         .i_addr (s1_set),
-        .i_wdata(fill_page[PAGE_W-1:SET_W]),
-        .o_rdata(tag_rdata[w])
+        .i_wdata({fill_head_bad, fill_page[PAGE_W-1:SET_W]}),
+        .o_rdata(tag_word[w])
     );
+
+    assign tag_rdata[w] = tag_word[w][META_TAG_W-1:0];
+    assign row_bad[w]   = tag_word[w][META_TAG_W];
   end
 
-  bic_meta_hot u_hot (
+  bic_meta_hot #(
+      .FIELD_W(FIELD_W)
+  ) u_hot (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_rd_valid(s1_kind != KIND_NONE),
@@ -311,13 +319,12 @@ module bic_meta_cache
 
   assign row_valid = valid_r[s2_set];
   assign row_dirty = dirty_r[s2_set];
-  assign row_pending = pending_r[s2_set];
   assign row_pin = pin_r[s2_set];
   assign row_pin_host = pin_host_r[s2_set];
-  assign row_bad = bad_r[s2_set];
 
   bic_meta_decide #(
-      .WB_SLOTS(WB_SLOTS)
+      .WB_SLOTS(WB_SLOTS),
+      .FIELD_W (FIELD_W)
   ) u_decide (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -332,7 +339,6 @@ module bic_meta_cache
       .i_count          (s2_count_r),
       .i_entry          (s2_entry_r),
       .i_way            (s2_way_r),
-      .i_fill_bad       (s2_bad_r),
       .i_fill_err       (s2_err_r),
       .i_match          (s2_match_r),
       .i_tag            (tag_rdata),
@@ -344,10 +350,8 @@ module bic_meta_cache
       .i_row_bad        (row_bad),
       .o_next_valid     (next_valid),
       .o_next_dirty     (next_dirty),
-      .o_next_pending   (next_pending),
       .o_next_pin       (next_pin),
       .o_next_pin_host  (next_pin_host),
-      .o_next_bad       (next_bad),
       .i_hot_row        (hot_row),
       .o_hot_write      (hot_write),
       .o_hot_row        (hot_write_row),
@@ -385,19 +389,15 @@ module bic_meta_cache
       for (int s = 0; s < META_SETS; s++) begin
         valid_r[s] <= '0;
         dirty_r[s] <= '0;
-        pending_r[s] <= '0;
         pin_r[s] <= '0;
         pin_host_r[s] <= '0;
-        bad_r[s] <= '0;
       end
     end else begin
       if (s2_kind_r != KIND_NONE) begin
         valid_r[s2_set] <= next_valid;
         dirty_r[s2_set] <= next_dirty;
-        pending_r[s2_set] <= next_pending;
         pin_r[s2_set] <= next_pin;
         pin_host_r[s2_set] <= next_pin_host;
-        bad_r[s2_set] <= next_bad;
       end
       if (pin_apply) begin
         pin_r[s3_page[SET_W-1:0]][pin_way] <= 1'b1;
@@ -445,6 +445,8 @@ module bic_meta_cache
       .i_init         (i_init),
       .i_lookup_page  (i_req.page),
       .o_lookup_match (lookup_match),
+      .i_row_set      (s2_set),
+      .o_row_pending  (row_pending),
       .o_valid        (mshr_valid),
       .o_free_ok      (mshr_free_ok),
       .o_free_index   (mshr_free_index),
@@ -562,7 +564,8 @@ module bic_meta_cache
   end
 
   assign o_init_done = init_done_r;
-  assign o_idle = !mshr_busy && !wb_busy && !fill_busy && !flush_active && !o_rd_req_valid;
+  assign o_idle = !mshr_busy && !wb_busy && !fill_busy && !flush_active && !o_rd_req_valid &&
+      (s2_kind_r != KIND_FLUSH) && !s3_flush;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !hold_r)

@@ -46,7 +46,8 @@ Working in `bic_top` and tested at the top level:
 - Acceptance-order memory semantics across tiers and migrations: every read returns the
   latest write accepted before it. A hazard table of 128 tag entries and 8 migration
   entries parks and replays conflicting requests.
-- Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning).
+- Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning), which
+  cleans its dirty entries in free cycles while the demotion scanner runs.
 - Zero pages: reads return zeros without a memory access, and the first write gives the
   page a frame through a zero-page fill.
 - Cold reads: one decompressor job per 1 KB block the burst covers, critical block first,
@@ -150,15 +151,10 @@ was added, and the other rows were not run again.
 
 ## Known issues
 
-- A host write to a hot page marked incompressible does not clear the mark, so the
-  demotion scanner keeps skipping the page after it is written (tests
-  `demote_incompressible`, `demote_one_mb`, `demote_limits`, `demote_cap`).
-- The demotion scanner reads metadata from DRAM, so a hot page whose entry stays dirty in
-  the metadata cache is not offered for demotion until the entry is written back
-  (`demote_corpus`).
 - `demote_small_hot` expects OKAY for writes that promote pages back with only 16 frames,
-  where the block may refuse a promotion with SLVERR because no frame is free. The test's
-  expectation has not been checked against the free count.
+  where the block may refuse a promotion with SLVERR because no frame is free. The test
+  passes on its seed since dirty entries reach the scanner, but its expectation has not
+  been checked against the free count.
 - The decompressor produces 12.4 bytes per cycle on a block of bare 4-byte matches against
   16, because two matches in one window often need the same history bank of both read
   ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
@@ -178,10 +174,16 @@ was added, and the other rows were not run again.
   path from that input through the window planner. The registered version has not been
   synthesized.
 - The three largest units keep their state in flops: the hazard table of the host port
-  (128 entries compared with every request), the per-entry state bits of the metadata
-  cache and the pointer caches of the allocator. None of them has been moved into RAM.
+  (128 entries compared with every request), the valid, dirty and pin bits of every
+  metadata cache entry and the pointer caches of the allocator.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
+- A policy pin can leak. The cache sets the pin of a `MIG_PIN` that hits in stage 2, but
+  the pipeline answers `PIN_NO` in stage 3 when another slot still holds the page, for
+  example a demotion offered again from a stale DRAM line one cycle after the first
+  demotion of the page committed. The slot then releases without an unpin, the page stays
+  pinned, and a later host write to it is retried for ever. No committed test hits the
+  window. It was seen in `demote_zero_pages` with a different timing of the cleaning walk.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
   and misses to that set keep evicting fresh fills. The random tests always progressed.
 - In the fatal state, up to three R beats and one B already queued at the host port are
