@@ -44,9 +44,13 @@ output register in cycle 4. The read data broadcast of the memory port is regist
 and the host port moves a beat from that register to its R output register in the next
 cycle, so read data reaches the host two cycles after the memory returns it. A hot write
 follows the same path to the memory AW in cycle 4. While the W stream is idle, the write
-buffer keeps the first beat of the oldest accepted write that has not been granted yet in
-its output register, so when that write is granted its first W beat leaves together with
-its AW. A memory B moves from the memory port's broadcast register to the host B output
+buffer keeps the first beat of a write that has not been granted yet in its output
+register, so when that write is granted its first W beat leaves together with its AW. The
+held beat belongs to the host write in pipeline stage 2 when there is one, because that
+write is granted in the next cycle, and otherwise to the oldest accepted write not yet
+granted. Writes queued back to back therefore each reach W three cycles after acceptance.
+The memory port takes such a beat whenever no granted burst waits for data, even while
+its W output register still holds the previous beat. A memory B moves from the memory port's broadcast register to the host B output
 register in the next cycle, two cycles after the memory B.
 
 A host request sets the count flag of its cache lookup until one lookup hits, and a hit
@@ -159,9 +163,10 @@ page is accepted as usual. The last beat of a write to the same page is taken an
 write is deferred until the read has gone in, and AR stays low while a write is deferred,
 so acceptance order is the order of the handshakes. WREADY and AWREADY are decoded from
 registered state only. The write data path toward the memory port (grant queue, first-beat
-prefetch and output queue) is in ``bic_host_axi_stream``. The head of the prefetch queue
-leaves in the cycle of its own grant, so the first beat of the next write is fetched in
-the following cycle.
+prefetch and output queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2
+write to the stream (``o_next_write_valid``, ``o_next_write_tag``). A beat held for
+another write is replaced by that write's beat, and a grant for the replaced write in the
+same cycle takes its beat at once or else streams the burst from its first beat.
 
 Metadata cache
 --------------

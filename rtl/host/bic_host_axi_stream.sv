@@ -14,6 +14,8 @@ module bic_host_axi_stream
     input  logic [       WTAG_W-1:0] i_accept_tag,
     input  logic                     i_wgrant_valid,
     input  logic [       WTAG_W-1:0] i_wgrant_tag,
+    input  logic                     i_next_valid,
+    input  logic [       WTAG_W-1:0] i_next_tag,
     output logic                     o_ram_read,
     output logic [    BUF_IDX_W-1:0] o_ram_raddr,
     input  logic [STRB_W+DATA_W-1:0] i_ram_rdata,
@@ -82,6 +84,7 @@ module bic_host_axi_stream
   logic                       order_pop;
   logic                       grant_head;
   logic                       cand_valid;
+  logic                       next_fetch;
   logic   [       WTAG_W-1:0] idle_tag;
   logic                       hold_valid_r;
   logic   [       WTAG_W-1:0] hold_tag_r;
@@ -151,10 +154,16 @@ module bic_host_axi_stream
   // while the stream is idle the RAM output holds the first beat of the likely next grant,
   // so a matching grant can hand that beat over in its own cycle; the RAM enable and address
   // never wait for the grant valid, which arrives late in the cycle
-  assign idle_tag = hold_valid_r ? hold_tag_r : (cand_valid ? order_tag : i_wgrant_tag);
+  // The write in pipeline stage 2 is fetched over a held beat, because it dispatches in the
+  // next cycle. The replaced beat is still on the RAM output in this cycle, so a grant for it
+  // takes it early or else streams it from the start.
+  assign next_fetch = i_next_valid && i_owns[i_next_tag] && !i_granted[i_next_tag] &&
+      !(hold_valid_r && hold_tag_r == i_next_tag);
+  assign idle_tag = next_fetch ? i_next_tag :
+      (hold_valid_r ? hold_tag_r : (cand_valid ? order_tag : i_wgrant_tag));
   assign o_ram_raddr = stream_busy ? (stream_info.base | BUF_IDX_W'(stream_beat)) :
       i_base[idle_tag];
-  assign o_ram_read = out_credit && (stream_busy || !hold_valid_r);
+  assign o_ram_read = out_credit && (stream_busy || !hold_valid_r || next_fetch);
 
   assign direct = i_wgrant_valid && !stream_busy;
   assign hit_read = direct && !hold_valid_r && out_credit && (i_wgrant_tag == idle_tag);
@@ -167,8 +176,8 @@ module bic_host_axi_stream
       stream_issue = out_credit;
       land_nxt     = out_credit;
     end else begin
-      stream_issue = hit_read || (hit_hold && (early_take || out_credit));
-      land_nxt     = hit_read || (hit_hold && !early_take && out_credit);
+      stream_issue = hit_read || (hit_hold && (early_take || (out_credit && !next_fetch)));
+      land_nxt     = hit_read || (hit_hold && !early_take && out_credit && !next_fetch);
     end
   end
 
@@ -191,17 +200,17 @@ module bic_host_axi_stream
       land_r <= land_nxt;
       if (stream_busy) begin
         hold_valid_r <= hold_valid_r && !o_ram_read;
-      end else if (!hold_valid_r) begin
-        hold_valid_r <= o_ram_read && cand_valid && !hit_read;
+      end else if (o_ram_read) begin
+        hold_valid_r <= !hit_read && (next_fetch || cand_valid);
       end else begin
-        hold_valid_r <= !direct && i_owns[hold_tag_r];
+        hold_valid_r <= hold_valid_r && !direct && i_owns[hold_tag_r];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!stream_busy && !hold_valid_r) begin
-      hold_tag_r <= order_tag;
+    if (!stream_busy && o_ram_read) begin
+      hold_tag_r <= idle_tag;
     end
   end
 

@@ -25,6 +25,8 @@ module bic_host_pipe
     output logic [AXI_RESP_W-1:0] o_cpl_resp,
     output logic                  o_wgrant_valid,
     output logic [     TAG_W-1:0] o_wgrant_tag,
+    output logic                  o_next_write_valid,
+    output logic [     TAG_W-1:0] o_next_write_tag,
 
     // memory requests
     output logic     o_rd_req_valid,
@@ -365,6 +367,10 @@ module bic_host_pipe
   logic [SLOT_W-1:0] drain_slot;
 
   assign s2_host = s2_valid_r && s2_r.host && !s2_r.err;
+
+  // the write in stage 2 is the likely grant of the next cycle
+  assign o_next_write_valid = s2_host && s2_r.write;
+  assign o_next_write_tag = s2_r.tag;
 
   always_comb begin
     release_vector = '0;

@@ -126,6 +126,8 @@ module bic_host_port
   logic [AXI_RESP_W-1:0]      cpl_resp;
   logic                       wgrant_valid;
   logic [TAG_W-1:0]           wgrant_tag;
+  logic                       next_write_valid;
+  logic [TAG_W-1:0]           next_write_tag;
   logic                       axi_idle;
   logic                       pipe_idle;
   logic [STATS-1:0]           axi_stat;
@@ -204,6 +206,8 @@ module bic_host_port
     .i_cpl_resp    (cpl_resp),
     .i_wgrant_valid(wgrant_valid),
     .i_wgrant_tag  (wgrant_tag),
+    .i_next_write_valid(next_write_valid),
+    .i_next_write_tag  (next_write_tag),
     .o_wd_valid    (o_wd_valid),
     .o_wd_data     (o_wd_data),
     .o_wd_strb     (o_wd_strb),
@@ -236,6 +240,8 @@ module bic_host_port
     .o_cpl_resp        (cpl_resp),
     .o_wgrant_valid    (wgrant_valid),
     .o_wgrant_tag      (wgrant_tag),
+    .o_next_write_valid(next_write_valid),
+    .o_next_write_tag  (next_write_tag),
     .o_rd_req_valid    (o_rd_req_valid),
     .o_rd_req          (o_rd_req),
     .i_rd_req_ready    (i_rd_req_ready),

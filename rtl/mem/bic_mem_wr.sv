@@ -196,11 +196,11 @@ module bic_mem_wr
   );
 
   // write data mux, the host is selected while no burst waits for data
-  // a host burst granted while the W path is empty may hand over its first beat in the grant
-  // cycle, so W leaves together with AW; the data mux select stays on registered state and
-  // the late grant only reaches the valid and count flops
+  // a host burst granted while no burst waits for data may hand over its first beat in the
+  // grant cycle, so W leaves together with AW; the data mux select stays on registered state
+  // and the late grant only reaches the valid and count flops
   assign w_src = wq_valid ? SRC_INDEX_W'(wq_head.src) : SRC_INDEX_W'(WR_SRC_HOST);
-  assign w_early = !wq_valid && !o_mem_wvalid && w_ready && i_rst_n && grant_valid &&
+  assign w_early = !wq_valid && w_ready && i_rst_n && grant_valid &&
       (grant_index == SRC_INDEX_W'(WR_SRC_HOST)) && i_wd_valid[WR_SRC_HOST];
 
   always_comb begin
@@ -208,7 +208,7 @@ module bic_mem_wr
     if (wq_valid && w_ready && i_rst_n) begin
       o_wd_ready[wq_head.src] = 1'b1;
     end
-    if (!wq_valid && !o_mem_wvalid && w_ready && i_rst_n && grant_valid &&
+    if (!wq_valid && w_ready && i_rst_n && grant_valid &&
         (grant_index == SRC_INDEX_W'(WR_SRC_HOST))) begin
       o_wd_ready[WR_SRC_HOST] = 1'b1;
     end

@@ -117,7 +117,7 @@ from Debian's `rumur`.
 | hot read hit, added latency over the DRAM model's 26 cycles | at most 6 | 6 | `make test` (perf_latency) |
 | hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
 | hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
-| single-beat hot writes queued back to back, added latency | at most 6 | 7 (mean 6.8) | `make test` (write_queue_latency) |
+| single-beat hot writes queued back to back, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
 | the same with a write parked on a slow zero-page fill | at least 90% | 99.97% | `make test` (parked_throughput) |
@@ -159,8 +159,6 @@ rate counts every cycle from the last input beat of a block to its last output l
   16, because two matches in one window often need the same history bank of both read
   ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
   block. The cold read target is met on both (`cold_latency_match4`, 138 cycles).
-- Single-beat hot writes queued back to back add 7 cycles over the DRAM latency after the
-  first one, against the 6-cycle target (`write_queue_latency`).
 - Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
