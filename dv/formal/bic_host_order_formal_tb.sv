@@ -31,6 +31,8 @@ module bic_host_order_formal_tb;
   logic        [     1:0] rd_pick;
   logic                   grant_want;
   logic        [     1:0] grant_pick;
+  logic                   next_want;
+  logic        [     1:0] next_pick;
   logic                   wd_ready;
   logic                   wrsp_want;
   logic        [     1:0] wrsp_pick;
@@ -72,6 +74,8 @@ module bic_host_order_formal_tb;
       .i_rd_pick   (rd_pick),
       .i_grant_want(grant_want),
       .i_grant_pick(grant_pick),
+      .i_next_want (next_want),
+      .i_next_pick (next_pick),
       .i_wd_ready  (wd_ready),
       .i_wrsp_want (wrsp_want),
       .i_wrsp_pick (wrsp_pick),
@@ -138,6 +142,8 @@ module bic_host_order_formal_tb;
       rd_pick    <= 2'($urandom);
       grant_want <= chance(env_rate);
       grant_pick <= 2'($urandom);
+      next_want  <= chance(env_rate);
+      next_pick  <= 2'($urandom);
       wd_ready   <= chance(ready_rate);
       wrsp_want  <= chance(env_rate);
       wrsp_pick  <= 2'($urandom);

@@ -115,6 +115,8 @@ module bic_hazard_tb;
       .o_cpl_resp        (cpl_resp),
       .o_wgrant_valid    (wgrant_valid),
       .o_wgrant_tag      (wgrant_tag),
+      .o_next_write_valid(),
+      .o_next_write_tag  (),
       .o_rd_req_valid    (rd_req_valid),
       .o_rd_req          (rd_req),
       .i_rd_req_ready    (rd_req_ready),
