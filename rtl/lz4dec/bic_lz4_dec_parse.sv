@@ -63,18 +63,20 @@ module bic_lz4_dec_parse
   function automatic dec_code_e match_check(
       input logic [OUT_POS_W-1:0] at, input logic [15:0] offset, input logic [OUT_POS_W-1:0] len);
     logic [OUT_POS_W:0] match_end;
+    dec_code_e code;
     match_end = {1'b0, at} + {1'b0, len};
+    code = DEC_OK;
     if (offset == '0) begin
-      return DEC_OFFSET_ZERO;
+      code = DEC_OFFSET_ZERO;
     end else if (offset > 16'(at)) begin
-      return DEC_OFFSET_RANGE;
+      code = DEC_OFFSET_RANGE;
     end else if (match_end > (OUT_POS_W + 1)'(BLOCK_BYTES)) begin
-      return DEC_OUT_OVERRUN;
+      code = DEC_OUT_OVERRUN;
     end else if (at > OUT_POS_W'(MATCH_START_MAX) ||
                  match_end > (OUT_POS_W + 1)'(MATCH_END_MAX)) begin
-      return DEC_END_RULE;
+      code = DEC_END_RULE;
     end
-    return DEC_OK;
+    return code;
   endfunction
 
   parse_state_e state_r;

@@ -82,10 +82,7 @@ module bic_migrate_slot
 
   // phases in which a host write to the frame abandons a demotion
   function automatic logic abandonable(input mig_phase_e phase);
-    case (phase)
-      PH_ALLOC, PH_QUIET, PH_ENC, PH_EXTENT, PH_STAGE, PH_DRAIN: return 1'b1;
-      default: return 1'b0;
-    endcase
+    return phase inside {PH_ALLOC, PH_QUIET, PH_ENC, PH_EXTENT, PH_STAGE, PH_DRAIN};
   endfunction
 
   // smallest class that holds a length sum
