@@ -291,6 +291,20 @@ against the model and ends with the ownership check.
        are at ``FRAME_RESERVE`` or at ``FRAME_LOW_WM``, and pages read 6 times are promoted
        once free frames are above both
      - L1
+   * - ``demote_faults``
+     - demotions of text pages and of pages that need the 3 KB class, first with every frame
+       read failing, then with every extent write failing (counter 13 up by at least 24 each
+       time, every page still hot and readable), then with one extent of each smaller class
+       and host writes landing mid-demotion
+     - L2
+   * - ``cold_faults``
+     - reads of text pages with an extent read error (SLVERR, cause ``HOST_MEM``), writes
+       whose promotion fails on an extent read or a frame write (SLVERR, counter 13 up by
+       one, the frame returned), and six blocks rewritten in DRAM to break the block format
+       (a block ending with a match, an offset cut short or of zero after a long literal
+       run, a match length extension that never ends or runs past the input, an offset cut
+       short after a short literal run), each answered like ``cold_stream_error``
+     - L2
 
 Cold-read targets
 ~~~~~~~~~~~~~~~~~

@@ -282,6 +282,7 @@ class bic_test;
         if (!known) run_mig(name, known);
         if (!known) run_regs(name, known);
         if (!known) run_space(name, known);
+        if (!known) run_cov(name, known);
         if (!known) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -2356,4 +2357,5 @@ class bic_test;
   `include "bic_tests_mig.svh"
   `include "bic_tests_regs.svh"
   `include "bic_tests_space.svh"
+  `include "bic_tests_cov.svh"
 endclass
