@@ -252,7 +252,8 @@ the error record and the statistics register, and ``bic_migrate_dec`` turns a pr
 into its copy start and decoder jobs.
 
 The pipeline claims zero-page fills and write-triggered promotions in the lowest free slot
-that the engine offers. Policy offers are admitted into the highest free slot, one per
+that the engine offers, so their allocations follow claim order. Policy offers are admitted
+into another free slot, the last one counted from a start that advances every cycle, one per
 cycle and alternating between promotions and demotions, and only while more than two slots
 are free, so the last two always remain for host writes. Admission also needs ENABLE, no
 fatal state and a nonzero bandwidth cap.

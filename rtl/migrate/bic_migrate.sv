@@ -154,6 +154,8 @@ module bic_migrate
   logic       [    SLOT_W-1:0]             host_slot_nxt;
   logic       [    SLOT_W-1:0]             policy_slot_nxt;
   logic       [FREE_CNT_W-1:0]             free_count_nxt;
+  logic       [    SLOT_W-1:0]             slot_start;
+  logic       [     SLOTS-1:0]             busy_turned;
   logic                                    host_slot_ok_r;
   logic       [    SLOT_W-1:0]             host_slot_r;
   logic                                    policy_slot_ok_r;
@@ -351,7 +353,18 @@ module bic_migrate
     end
   end
 
-  // slot offer for the next cycle: host claims take the lowest free slot, policy the highest
+  // slot offer for the next cycle: host claims take the lowest free slot, policy the last free
+  // one counted from a start that moves every cycle
+  // The moving start lets every slot but the lowest take policy migrations. Host claims keep
+  // the lowest free slot, so their allocations stay in claim order.
+  assign slot_start = tick_r[SLOT_W-1:0];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      busy_turned[s] = busy_nxt[SLOT_W'(s)+slot_start];
+    end
+  end
+
   always_comb begin
     host_slot_ok_nxt = 1'b0;
     host_slot_nxt    = '0;
@@ -365,8 +378,8 @@ module bic_migrate
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (!busy_nxt[s]) begin
-        policy_slot_nxt = SLOT_W'(s);
+      if (!busy_turned[s] && (SLOT_W'(s) + slot_start) != host_slot_nxt) begin
+        policy_slot_nxt = SLOT_W'(s) + slot_start;
       end
     end
   end
