@@ -87,11 +87,13 @@ module bic_migrate_slot
 
   // smallest class that holds a length sum
   function automatic size_class_e class_of(input logic [SUM_W-1:0] sum);
-    if (sum <= SUM_W'(512)) return CLASS_512;
-    if (sum <= SUM_W'(1024)) return CLASS_1K;
-    if (sum <= SUM_W'(1536)) return CLASS_1K5;
-    if (sum <= SUM_W'(2048)) return CLASS_2K;
-    return CLASS_3K;
+    size_class_e size_class;
+    if (sum <= SUM_W'(512)) size_class = CLASS_512;
+    else if (sum <= SUM_W'(1024)) size_class = CLASS_1K;
+    else if (sum <= SUM_W'(1536)) size_class = CLASS_1K5;
+    else if (sum <= SUM_W'(2048)) size_class = CLASS_2K;
+    else size_class = CLASS_3K;
+    return size_class;
   endfunction
 
   // slot state

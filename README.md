@@ -130,8 +130,8 @@ from Debian's `rumur`.
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 95.0% (91.1% to 100% per folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 96.0% (89.6% to 100% per folder) | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
 The synthesis figures come from an earlier tree of the block
@@ -185,5 +185,6 @@ rate counts every cycle from the last input beat of a block to its last output l
   record of their own.
 - The testbench has no cover points of the test plan yet, so user coverage is not
   collected.
-- Coverage of `rtl/migrate` (82.9% of lines, 86.2% of branches) and of the lines of
-  `rtl/lz4dec` (82.6%) misses 90%, although the totals pass.
+- Branch coverage of `rtl/alloc` (89.6%, 233 of 260) misses 90%, although the totals pass.
+  Coverage counts every instance on its own, and the misses are branches that some of the
+  six pool instances never take.
