@@ -82,19 +82,18 @@ module bic_migrate_slot
 
   // phases in which a host write to the frame abandons a demotion
   function automatic logic abandonable(input mig_phase_e phase);
-    case (phase)
-      PH_ALLOC, PH_QUIET, PH_ENC, PH_EXTENT, PH_STAGE, PH_DRAIN: return 1'b1;
-      default: return 1'b0;
-    endcase
+    return phase inside {PH_ALLOC, PH_QUIET, PH_ENC, PH_EXTENT, PH_STAGE, PH_DRAIN};
   endfunction
 
   // smallest class that holds a length sum
   function automatic size_class_e class_of(input logic [SUM_W-1:0] sum);
-    if (sum <= SUM_W'(512)) return CLASS_512;
-    if (sum <= SUM_W'(1024)) return CLASS_1K;
-    if (sum <= SUM_W'(1536)) return CLASS_1K5;
-    if (sum <= SUM_W'(2048)) return CLASS_2K;
-    return CLASS_3K;
+    size_class_e size_class;
+    if (sum <= SUM_W'(512)) size_class = CLASS_512;
+    else if (sum <= SUM_W'(1024)) size_class = CLASS_1K;
+    else if (sum <= SUM_W'(1536)) size_class = CLASS_1K5;
+    else if (sum <= SUM_W'(2048)) size_class = CLASS_2K;
+    else size_class = CLASS_3K;
+    return size_class;
   endfunction
 
   // slot state

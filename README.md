@@ -118,7 +118,7 @@ from Debian's `rumur`.
 | hot read hit, added latency over the DRAM model's 26 cycles | at most 6 | 6 | `make test` (perf_latency) |
 | hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
 | hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
-| single-beat hot writes queued back to back, added latency | at most 6 | 7 (mean 6.8) | `make test` (write_queue_latency) |
+| single-beat hot writes queued back to back, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
 | the same with a write parked on a slow zero-page fill | at least 90% | 99.97% | `make test` (parked_throughput) |
@@ -131,8 +131,8 @@ from Debian's `rumur`.
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | planted faults | killed, at most two waived | 36 rows: 34 killed, 2 waived | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 95.0% (91.1% to 100% per folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 96.0% (89.6% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
@@ -159,8 +159,6 @@ was added, and the other rows were not run again.
   16, because two matches in one window often need the same history bank of both read
   ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
   block. The cold read target is met on both (`cold_latency_match4`, 138 cycles).
-- Single-beat hot writes queued back to back add 7 cycles over the DRAM latency after the
-  first one, against the 6-cycle target (`write_queue_latency`).
 - Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
@@ -189,5 +187,6 @@ was added, and the other rows were not run again.
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- Coverage of `rtl/migrate` (82.9% of lines, 86.2% of branches) and of the lines of
-  `rtl/lz4dec` (82.6%) misses 90%, although the totals pass.
+- Branch coverage of `rtl/alloc` (89.6%, 233 of 260) misses 90%, although the totals pass.
+  Coverage counts every instance on its own, and the misses are branches that some of the
+  six pool instances never take.
