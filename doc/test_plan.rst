@@ -160,6 +160,10 @@ image check.
        reads of one and sixteen beats: every write OKAY within the watchdog's 20,000
        cycles, the worst time printed
      - O4
+   * - ``cold_promote_many``
+     - one-line writes to 16 cold pages back to back on eight IDs, twice, so more
+       write-triggered promotions are waiting than the engine has slots: every write OKAY
+     - 
    * - ``cold_reset`` (two seeds)
      - reset with cold reads in flight, a read and a write in the first cycle after reset
        (SLVERR, cause ``DISABLED``), then INIT and cold traffic
@@ -235,11 +239,23 @@ every count stays where the writes left it. Demotion is started by setting both 
 watermarks to their maximum and the demotion threshold to 63, and the test waits for the
 first demotion and then until the demotion counter (statistics counter 11) has not moved
 for 6,000 cycles. Except in the first pass of ``demote_corpus``, every entry is flushed to
-DRAM before the watermarks are set. Because the timing of migrations is free, the model takes the
-tier of every page from the DRAM image after each FLUSH, and its frame count follows. After demotion, all-zero pages must be zero pages,
-random pages must stay hot with ``MIG`` 1, and pages that liblz4 fits in 2 KB must be cold.
-A later write must leave every page hot with ``MIG`` 0. Every test reads every line back
-against the model and ends with the ownership check.
+DRAM before the watermarks are set. Because the timing of migrations is free, the model
+takes the tier of every page from the DRAM image after each FLUSH, and its frame count
+follows. The expected tier is worked out from the model's image of the page as it is at
+that point, packed with liblz4. An all-zero page must become a zero page, a page whose
+four blocks liblz4 stores raw must stay hot with ``MIG`` 1, and a page that liblz4 fits
+in 2 KB must be cold. Every cold page found after FLUSH is decoded from its extent with
+liblz4 and compared with the model.
+
+A write-back round then writes one line of every page. Before it, the free frames are read
+from ``FREE_COUNT(0)`` and the pages are taken in order: a zero page needs a free count
+above ``FRAME_RESERVE`` and a cold page one free frame. When that count predicts a
+refusal, the writes are issued one at a time, so the model's acceptance-order prediction
+is exact. Each refused write must get SLVERR, set ``IRQ_STATUS.ALLOC_FAIL``, leave the last
+error record with cause ``ALLOC``, its ID and its first line, and leave its page in its
+tier and its data unchanged. The number of refusals must equal the prediction, and
+counter 14 must rise by at least as many. Every other page must end hot with ``MIG`` 0.
+Every test reads every line back against the model and ends with the ownership check.
 
 .. list-table::
    :header-rows: 1
@@ -273,7 +289,8 @@ against the model and ends with the ownership check.
      - 
    * - ``demote_small_hot``
      - a hot tier of 16 frames with a reserve of 2, with zero-page fills that need the
-       frames demotion frees
+       frames demotion frees, then a write-back round in which four promotions find no
+       frame and are refused
      - L1
    * - ``demote_one_mb``
      - host space and DRAM of 256 pages each
@@ -291,6 +308,69 @@ against the model and ends with the ownership check.
        are at ``FRAME_RESERVE`` or at ``FRAME_LOW_WM``, and pages read 6 times are promoted
        once free frames are above both
      - L1
+   * - ``demote_write_phase``
+     - one page demoted at a time (the only count at the threshold of 1), with a write
+       placed by the memory port: at the first frame read and 24 cycles into it, at the
+       last frame beat and 60 cycles later, at the first extent write and 12 cycles later,
+       and accepted 12, 5 and 2 cycles before, at, and 2 and 6 cycles after the last extent
+       B, which the DRAM model holds 300 cycles. A write accepted before that B must
+       abandon the demotion (counter 12 up by one, counter 11 unchanged). A later one may
+       find the page cold and promote it (counters 11 and 10 up by one). The write is OKAY
+       and the page ends hot with ``MIG`` 0.
+     - O1, O3
+   * - ``demote_watermarks`` (two seeds)
+     - both frame watermarks four frames above the free count: 4 to 12 demotions, the free
+       count up by exactly the demotions; pages with counts of 1, 2 and 3 under a threshold
+       of 2: the first two groups cold, the third hot
+     - 
+   * - ``demote_enc_rate``
+     - 18 sparse, text and pointer pages demoted back to back: the gap between the frame
+       reads of blocks 2 and 3 of each page is the time of one block, and 1,024 bytes over
+       its mean must reach 8 bytes per cycle (7.95 allowing for rounding, as in the
+       compressor's own testbench); the rate from page to page is printed
+     - B2
+
+Demotion cases
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Test
+   * - every corpus class demoted and written back to hot
+     - ``demote_corpus``, ``demote_limits``, ``demote_one_mb``, ``refill_many_pools``
+   * - a write in the frame read, compression, extent write and commit drain
+     - ``demote_write_phase`` (placed), ``demote_write_mid`` (random delays)
+   * - eviction pressure on entries under migration
+     - ``demote_evict_pressure``
+   * - compressed tier full with demotions pending
+     - ``demote_ext_full``
+   * - a page over 3 KB stays hot and incompressible until written
+     - ``demote_incompressible``, and the random pages of every corpus test
+   * - all-zero pages become zero pages
+     - ``demote_zero_pages``, and the zero pages of every corpus test
+   * - hot tier of 16 frames, with refused promotions
+     - ``demote_small_hot``, ``cold_promote_reserve``
+   * - host space and DRAM of 1 MB
+     - ``demote_one_mb``
+   * - watermarks and thresholds at their extremes and at a boundary
+     - ``demote_limits``, ``demote_watermarks``, ``policy_promote``
+   * - cap at zero, small and unlimited
+     - ``demote_cap``, ``demote_cap_rate``, ``cold_promote_cap``
+   * - more write-triggered promotions than migration slots
+     - ``cold_promote_many``
+   * - compressor input rate over back-to-back blocks (B2)
+     - ``demote_enc_rate``, and the compressor's own testbench
+   * - ownership after quiesce and FLUSH, liblz4 decode of every cold extent
+     - every test above
+
+liblz4 decodes the extent of every page that is cold at a FLUSH. A block written for a
+demotion that is later abandoned, or for a page promoted again before the next FLUSH, is
+not decoded, because the page it belonged to is not known from the ports. In
+``demote_write_phase`` and ``demote_write_mid`` such pages are checked only through the
+data read back after their promotion.
 
 Cold-read targets
 ~~~~~~~~~~~~~~~~~

@@ -25,6 +25,7 @@
       "cold_promote_read": cold_promote_read();
       "cold_promote_cap": cold_promote_cap();
       "cold_promote_starve": cold_promote_starve();
+      "cold_promote_many": cold_promote_many();
       "cold_reset": cold_reset();
       "cold_latency": cold_latency();
       "cold_latency_promote": cold_latency_promote();
@@ -355,6 +356,31 @@
     if (free_before - free_after != cold_pages.size())
       tb_error($sformatf("free frames went from %0d to %0d after %0d promotions", free_before, free_after,
                          cold_pages.size()));
+    env.flush_and_check();
+  endtask
+
+  // More write-triggered promotions at once than the engine has slots: one write to each of 16 cold pages, back to
+  // back on eight IDs, then the same with the pages in the other order.
+  task automatic cold_promote_many();
+    host_txn txns[$];
+    cold_start(1024, 64, 48);
+    for (int i = 0; i < 32; i++) begin
+      void'(cold_pack_corpus(i % 3 + 1, 2100 + i));
+      add_cold(200 + i, corpus_label(i % 3 + 1));
+    end
+    quiet_knobs();
+    for (int round = 0; round < 2; round++) begin
+      txns.delete();
+      for (int i = 0; i < 16; i++) begin
+        longint unsigned page = cold_pages[round == 0 ? i : 31 - i];
+        host_txn txn = make_write(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1);
+        host.submit(txn);
+        txns.push_back(txn);
+      end
+      env.wait_host_idle();
+      foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, $sformatf("round %0d", round));
+      foreach (cold_pages[i]) read_now(line_addr(cold_pages[i], 0), 63);
+    end
     env.flush_and_check();
   endtask
 

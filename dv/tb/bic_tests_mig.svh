@@ -21,6 +21,9 @@
       "demote_limits": demote_limits();
       "demote_cap": demote_cap();
       "demote_cap_rate": demote_cap(1);
+      "demote_write_phase": demote_write_phase();
+      "demote_watermarks": demote_watermarks();
+      "demote_enc_rate": demote_enc_rate();
       "policy_promote": policy_promote();
       default: found = 0;
     endcase
@@ -684,7 +687,7 @@
 
   longint unsigned demote_pages[$];
   int demote_kind[longint unsigned];
-  int demote_lz4_class[longint unsigned];
+  bit refused_pages[longint unsigned];
 
   // pages written through the host port hold the demotion candidates, with the epoch counter stopped so every
   // count stays where the writes left it
@@ -700,11 +703,11 @@
     env.start();
     demote_pages.delete();
     demote_kind.delete();
-    demote_lz4_class.delete();
+    refused_pages.delete();
   endtask
 
   task automatic write_corpus_page(longint unsigned page, int kind, int unsigned seed);
-    demote_lz4_class[page] = cold_pack_corpus(kind, seed);
+    void'(cold_pack_corpus(kind, seed));
     env.write_image(page, page % 16);
     demote_pages.push_back(page);
     demote_kind[page] = kind;
@@ -762,22 +765,38 @@
     env.wait_host_idle();
   endtask
 
-  // tiers after FLUSH: all-zero pages are zero pages, random pages stay hot and are marked incompressible, and a
-  // page that liblz4 fits in 2 KB must have gone cold
+  // The expected tier comes from the model's image of the page as it is now, packed with liblz4, so it holds after
+  // pages have been written as well.
+  function automatic void page_outlook(longint unsigned page, output bit all_zero, output int stored, output int cls);
+    all_zero = 1;
+    for (int line = 0; line < 64; line++) begin
+      line_t data;
+      void'(bm_read_line(64 * (64 * page + line), data));
+      if (data != '0) all_zero = 0;
+      cold_set_line(line, data);
+    end
+    cls = cold_pack_image();
+    stored = cold_stored_bytes();
+  endfunction
+
+  // tiers after FLUSH: all-zero pages are zero pages, pages whose four blocks liblz4 stores raw stay hot and are
+  // marked incompressible, and a page that liblz4 fits in 2 KB must have gone cold
   task automatic expect_demoted_tiers(string what);
     foreach (demote_pages[i]) begin
       longint unsigned page = demote_pages[i];
       bit [127:0] entry = dram_entry(page);
-      int kind = demote_kind[page];
-      if (kind == CORPUS_ZERO && entry[1:0] != 0)
+      bit all_zero;
+      int stored;
+      int cls;
+      page_outlook(page, all_zero, stored, cls);
+      if (all_zero && entry[1:0] != 0)
         tb_error($sformatf("%s: all-zero page %0d is in tier %0d, not a zero page", what, page, entry[1:0]));
-      if (kind == CORPUS_RANDOM && (entry[1:0] != 1 || entry[3:2] != 1))
-        tb_error($sformatf("%s: random page %0d has tier %0d and MIG %0d, expected hot and incompressible", what, page,
-                           entry[1:0], entry[3:2]));
-      if (kind != CORPUS_ZERO && kind != CORPUS_RANDOM && demote_lz4_class[page] >= 0 && demote_lz4_class[page] <= 3 &&
-          entry[1:0] != 2)
+      if (stored == 4096 && (entry[1:0] != 1 || entry[3:2] != 1))
+        tb_error($sformatf("%s: page %0d that liblz4 stores raw has tier %0d and MIG %0d, expected hot and incompressible",
+                           what, page, entry[1:0], entry[3:2]));
+      if (!all_zero && cls >= 0 && cls <= 3 && entry[1:0] != 2)
         tb_error($sformatf("%s: page %0d of corpus %0d (%0d bytes with liblz4) is in tier %0d, not cold", what, page,
-                           kind, CLASS_BYTES[demote_lz4_class[page]], entry[1:0]));
+                           demote_kind[page], stored, entry[1:0]));
     end
   endtask
 
@@ -787,35 +806,86 @@
     return count;
   endfunction
 
-  // one write to a line of every page, then every line read back
+  // Refusals that the free frames allow, taking the pages in order from the DRAM image after FLUSH. A fill is
+  // refused at or below the reserve and a promotion only when no frame is free.
+  task automatic predict_refusals(output int unsigned refusals);
+    bit [31:0] free;
+    apb.read(REG_FREE_COUNT, free);
+    refusals = 0;
+    foreach (demote_pages[i]) begin
+      int unsigned tier = entry_tier(demote_pages[i]);
+      if (tier == TIER_ZERO && free > layout.frame_reserve) free--;
+      else if (tier == TIER_COLD && free > 0) free--;
+      else if (tier != TIER_HOT) refusals++;
+    end
+  endtask
+
+  // A refused write must be answered with SLVERR, raise ALLOC_FAIL and leave its own record, and the model keeps
+  // the page as it was.
+  task automatic check_refusal(host_txn txn, string what);
+    int unsigned tier = bm_page_tier(txn.addr >> 12);
+    refused_pages[txn.addr>>12] = 1;
+    if (!txn.alloc_fail) tb_error($sformatf("%s: %s refused without an allocation failure in the model", what,
+                                            txn.describe()));
+    expect_record(1, CAUSE_ALLOC, txn.id, {txn.addr[37:6], 6'd0}, {what, ", refused write"});
+    irq_status_expect(5'(1 << IRQ_ALLOC_FAIL), 5'(1 << IRQ_ALLOC_FAIL), {what, ", refused write"});
+    apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL);
+    if (tier == TIER_HOT) tb_error($sformatf("%s: the model made page %0d hot on a refused write", what,
+                                             txn.addr >> 12));
+  endtask
+
+  // One write to a line of every page, then every line read back. The responses follow the model. When the free
+  // frames cannot serve every page, the writes go one at a time, so the refused ones are exactly those that the
+  // model predicts in acceptance order.
   task automatic write_back_hot(string what);
     host_txn txns[$];
+    int unsigned predicted;
+    int unsigned refused = 0;
+    longint unsigned stat_before;
+    longint unsigned stat_after;
+    bit serial;
+    predict_refusals(predicted);
+    serial = predicted > 0;
+    read_stat(STAT_ALLOC_REFUSED, stat_before);
+    refused_pages.delete();
     foreach (demote_pages[i]) begin
       host_txn txn = make_write(line_addr(demote_pages[i], $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1);
-      while (host.pending >= 16 && !stop_requested) @(posedge env.host_vif.clk);
+      while (host.pending >= (serial ? 1 : 16) && !stop_requested) @(posedge env.host_vif.clk);
       host.submit(txn);
       txns.push_back(txn);
+      if (serial) begin
+        wait_txn(txn);
+        if (txn.resp_seen.size() > 0 && txn.resp_seen[0] == RESP_SLVERR) begin
+          refused++;
+          env.wait_cycles(8);
+          check_refusal(txn, what);
+        end
+      end
     end
     env.wait_host_idle();
-    foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, what);
-    foreach (txns[i])
-      if (txns[i].resp_seen.size() > 0 && txns[i].resp_seen[0] != RESP_OKAY) begin
-        int cause;
-        int unsigned id;
-        bit [37:0] addr;
-        bit valid;
-        read_record(1, cause, id, addr, valid);
-        tb_note($sformatf("%s: last error record cause %0d id %0d addr %h", what, cause, id, addr));
-        break;
-      end
+    foreach (txns[i]) check_txn_resp(txns[i], txns[i].alloc_fail ? RESP_SLVERR : RESP_OKAY, what);
+    read_stat(STAT_ALLOC_REFUSED, stat_after);
+    if (serial)
+      tb_note($sformatf("%s: %0d of %0d writes refused, %0d allowed by the free frames", what, refused, txns.size(),
+                        predicted));
+    if (refused != predicted)
+      tb_error($sformatf("%s: %0d writes refused where the free frames allow exactly %0d", what, refused, predicted));
+    if (stat_after - stat_before < refused)
+      tb_error($sformatf("%s: allocation refusals counter moved by %0d for %0d refused writes", what,
+                         stat_after - stat_before, refused));
     read_every_line(demote_pages);
   endtask
 
+  // written pages are hot and unmarked, and pages whose write was refused keep their tier
   task automatic expect_all_hot(string what);
     foreach (demote_pages[i]) begin
-      bit [127:0] entry = dram_entry(demote_pages[i]);
-      if (entry[1:0] != 1 || entry[3:2] != 0)
-        tb_error($sformatf("%s: page %0d has tier %0d and MIG %0d after a write, expected hot", what, demote_pages[i],
+      longint unsigned page = demote_pages[i];
+      bit [127:0] entry = dram_entry(page);
+      if (refused_pages.exists(page)) begin
+        if (entry[1:0] == TIER_HOT)
+          tb_error($sformatf("%s: page %0d is hot after its write was refused", what, page));
+      end else if (entry[1:0] != 1 || entry[3:2] != 0)
+        tb_error($sformatf("%s: page %0d has tier %0d and MIG %0d after a write, expected hot", what, page,
                            entry[1:0], entry[3:2]));
     end
   endtask
@@ -926,7 +996,7 @@
     env.start();
     demote_pages.delete();
     demote_kind.delete();
-    demote_lz4_class.delete();
+    refused_pages.delete();
     write_corpora(100, 4, 600);
     ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
@@ -1099,6 +1169,299 @@
     apb.write(REG_CAP, 32'h8000_0000);
     // the write-back round above changed every page, so the corpus tiers no longer apply
     demote_cycle("unlimited cap", 0);
+  endtask
+
+  // memory port events of one demotion
+
+  localparam int PHASE_FRAME_READ = 0;
+  localparam int PHASE_COMPRESS = 1;
+  localparam int PHASE_EXTENT_WRITE = 2;
+  localparam int PHASE_DRAIN = 3;
+  localparam string PHASE_NAMES[4] = '{"frame read", "compression", "extent write", "commit drain"};
+
+  longint phase_cycle[4];
+  longint last_extent_b;
+  bit phase_watch_on;
+
+  function automatic bit in_extent_pools(longint unsigned addr);
+    for (int c = 1; c < POOLS; c++)
+      if (addr >= longint'(layout.pool_base[c]) * 512 &&
+          addr < (longint'(layout.pool_base[c]) + longint'(layout.pool_count[c]) * POOL_UNITS[c]) * 512)
+        return 1;
+    return 0;
+  endfunction
+
+  // Records the first read of the frame, its 64th read beat, the first extent write and the B that leaves no extent
+  // write outstanding. Runs while phase_watch_on is set.
+  task automatic phase_watch(longint unsigned frame_addr);
+    bit frame_ids[int unsigned];
+    bit extent_ids[int unsigned];
+    int unsigned frame_beats = 0;
+    foreach (phase_cycle[i]) phase_cycle[i] = -1;
+    last_extent_b = -1;
+    while (phase_watch_on && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.bvalid && mem.vif.bready && extent_ids.exists(int'(mem.vif.bid))) begin
+        extent_ids.delete(int'(mem.vif.bid));
+        last_extent_b = cycle;
+        if (extent_ids.size() == 0 && phase_cycle[PHASE_DRAIN] < 0) phase_cycle[PHASE_DRAIN] = cycle;
+      end
+      if (mem.vif.rvalid && mem.vif.rready && frame_ids.exists(int'(mem.vif.rid))) begin
+        if (++frame_beats == 64) phase_cycle[PHASE_COMPRESS] = cycle;
+        if (mem.vif.rlast) frame_ids.delete(int'(mem.vif.rid));
+      end
+      if (mem.vif.arvalid && mem.vif.arready && longint'(mem.vif.araddr) >= frame_addr &&
+          longint'(mem.vif.araddr) < frame_addr + 4096) begin
+        frame_ids[int'(mem.vif.arid)] = 1;
+        if (phase_cycle[PHASE_FRAME_READ] < 0) phase_cycle[PHASE_FRAME_READ] = cycle;
+      end
+      if (mem.vif.awvalid && mem.vif.awready && in_extent_pools(longint'(mem.vif.awaddr))) begin
+        extent_ids[int'(mem.vif.awid)] = 1;
+        if (phase_cycle[PHASE_EXTENT_WRITE] < 0) phase_cycle[PHASE_EXTENT_WRITE] = cycle;
+      end
+    end
+  endtask
+
+  // the B of the extent writes seen so far, as the DRAM model has scheduled them
+  function automatic longint extent_b_due();
+    longint due = -1;
+    foreach (mem.writes[i])
+      if (in_extent_pools(longint'(mem.writes[i].addr)) && mem.writes[i].ready_cycle > due)
+        due = mem.writes[i].ready_cycle;
+    return due;
+  endfunction
+
+  // One page at a time is demoted, because only the newest page has a count at the threshold of 1, and a write is
+  // placed in a chosen phase of its demotion. A write accepted before the last extent B must abandon the demotion.
+  // A later one may instead find the page committed cold and promote it. Either way the page ends hot.
+  // For the commit drain the DRAM model holds extent writes 300 cycles, and the write is timed against their B.
+  task automatic demote_write_phase();
+    int phases[$] = '{PHASE_FRAME_READ, PHASE_FRAME_READ, PHASE_COMPRESS, PHASE_COMPRESS, PHASE_EXTENT_WRITE,
+                      PHASE_EXTENT_WRITE, PHASE_DRAIN, PHASE_DRAIN, PHASE_DRAIN, PHASE_DRAIN, PHASE_DRAIN,
+                      PHASE_DRAIN};
+    int delays[$] = '{0, 24, 0, 60, 0, 12, -12, -5, -2, 0, 2, 6};
+    int unsigned abandoned_rounds = 0;
+    demote_start(256, 32, 24);
+    foreach (phases[k]) begin
+      longint unsigned page = 20 + k;
+      string what = phases[k] == PHASE_DRAIN ?
+          $sformatf("write accepted %0d cycles from the last extent B", delays[k]) :
+          $sformatf("write %0d cycles into the %s", delays[k], PHASE_NAMES[phases[k]]);
+      longint unsigned counts_start[3];
+      longint unsigned counts_end[3];
+      longint unsigned frame_addr;
+      longint unsigned settled;
+      bit must_abandon;
+      host_txn txn;
+
+      write_corpus_page(page, k % 2 ? CORPUS_POINTER : CORPUS_TEXT, 1500 + k);
+      ownership_check({what, ", before demotion"});
+      frame_addr = longint'(dram_entry(page) >> 8 & 128'h7ff_ffff) * 512;
+      read_stat(STAT_PROMOTE, counts_start[0]);
+      read_stat(STAT_DEMOTE, counts_start[1]);
+      read_stat(STAT_DEMOTE_ABORT, counts_start[2]);
+      if (phases[k] == PHASE_DRAIN) begin
+        for (int c = 1; c < POOLS; c++)
+          mem.add_slow(longint'(layout.pool_base[c]) * 512, longint'(layout.pool_count[c]) * POOL_UNITS[c] * 512);
+        mem.slow_extra = 300;
+      end
+      phase_watch_on = 1;
+      fork
+        phase_watch(frame_addr);
+      join_none
+      demotion_on(1);
+      for (int waited = 0; phase_cycle[phases[k]] < 0 && waited < 80000 && !stop_requested; waited++) begin
+        if (phases[k] == PHASE_DRAIN && phase_cycle[PHASE_EXTENT_WRITE] >= 0) break;
+        @(posedge env.host_vif.clk);
+      end
+      if (phases[k] == PHASE_DRAIN ? phase_cycle[PHASE_EXTENT_WRITE] < 0 : phase_cycle[phases[k]] < 0) begin
+        tb_error($sformatf("%s: the demotion of page %0d never reached that phase", what, page));
+        phase_watch_on = 0;
+        mem.slow.delete();
+        demotion_off();
+        continue;
+      end
+
+      // the write is accepted about three cycles after it is submitted
+      if (phases[k] == PHASE_DRAIN) begin
+        longint due;
+        env.wait_cycles(120);
+        due = extent_b_due();
+        while (cycle < due + delays[k] - 3 && !stop_requested) @(posedge env.host_vif.clk);
+      end else env.wait_cycles(delays[k]);
+
+      // the threshold drops at once, so the written page is not offered a second time
+      txn = make_write(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, k % 8, 1);
+      host.submit(txn);
+      apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'(layout.promote_threshold)});
+      demotion_off();
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_OKAY, what);
+      for (int waited = 0; waited < 40000 && !stop_requested; waited += 500) begin
+        read_stat(STAT_DEMOTE, counts_end[1]);
+        read_stat(STAT_DEMOTE_ABORT, counts_end[2]);
+        if (counts_end[1] + counts_end[2] - counts_start[1] - counts_start[2] != 0) break;
+        env.wait_cycles(500);
+      end
+      env.wait_cycles(2000);
+      phase_watch_on = 0;
+      mem.slow.delete();
+      read_stat(STAT_PROMOTE, counts_end[0]);
+      read_stat(STAT_DEMOTE, counts_end[1]);
+      read_stat(STAT_DEMOTE_ABORT, counts_end[2]);
+      settled = counts_end[1] - counts_start[1];
+      must_abandon = last_extent_b < 0 || txn.accept_cycle < last_extent_b;
+      tb_note($sformatf("%s: phase at %0d, write accepted at %0d, last extent B at %0d, %0d committed, %0d abandoned",
+                        what, phase_cycle[phases[k]], txn.accept_cycle, last_extent_b, settled,
+                        counts_end[2] - counts_start[2]));
+      if (settled + counts_end[2] - counts_start[2] != 1)
+        tb_error($sformatf("%s: %0d demotions committed and %0d abandoned, expected one in all", what, settled,
+                           counts_end[2] - counts_start[2]));
+      if (must_abandon && settled != 0)
+        tb_error($sformatf("%s: demotion committed although the write was accepted before its last extent B", what));
+      if (counts_end[0] - counts_start[0] != settled)
+        tb_error($sformatf("%s: %0d promotions after %0d committed demotions", what, counts_end[0] - counts_start[0],
+                           settled));
+      if (counts_end[2] != counts_start[2]) abandoned_rounds++;
+      read_every_line('{page});
+      ownership_check(what);
+      if (entry_tier(page) != TIER_HOT || dram_entry(page) >> 2 & 128'h3)
+        tb_error($sformatf("%s: page %0d has tier %0d and MIG %0d, expected hot", what, page, entry_tier(page),
+                           dram_entry(page) >> 2 & 128'h3));
+      apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'(layout.promote_threshold)});
+    end
+    tb_note($sformatf("%0d of %0d demotions abandoned by the write", abandoned_rounds, phases.size()));
+    read_every_line(demote_pages);
+    ownership_check("end of test");
+  endtask
+
+  // With both watermarks four frames above the free count, demotions start and stop once four more frames are
+  // free, apart from those already in flight. The threshold then admits counts at or below it and no others.
+  task automatic demote_watermarks();
+    longint unsigned count_base;
+    longint unsigned moved;
+    bit [31:0] free_before;
+    bit [31:0] free_after;
+    longint unsigned groups[3][$];
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 24; i++) write_corpus_page(40 + i, i % 3 + 1, 1700 + i);
+    ownership_check("before demotion");
+    apb.read(REG_FREE_COUNT, free_before);
+    read_stat(STAT_DEMOTE, count_base);
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'(layout.promote_threshold)});
+    apb.write(REG_FRAME_HIGH_WM, free_before + 4);
+    apb.write(REG_FRAME_LOW_WM, free_before + 4);
+    demotion_settle(count_base, moved);
+    demotion_off();
+    ownership_check("high watermark");
+    apb.read(REG_FREE_COUNT, free_after);
+    tb_note($sformatf("watermarks at %0d free frames: %0d demotions, free frames %0d then %0d", free_before + 4, moved,
+                      free_before, free_after));
+    if (free_after != free_before + moved)
+      tb_error($sformatf("free frames %0d after %0d demotions from %0d", free_after, moved, free_before));
+    if (moved < 4 || moved > 12)
+      tb_error($sformatf("%0d demotions with the watermarks 4 frames above the free count, expected 4 to 12", moved));
+
+    // counts of 1, 2 and 3 on the pages still hot, against a threshold of 2
+    foreach (demote_pages[i])
+      if (entry_tier(demote_pages[i]) == TIER_HOT) begin
+        int group = groups[0].size() <= groups[1].size() && groups[0].size() <= groups[2].size() ? 0 :
+                    groups[1].size() <= groups[2].size() ? 1 : 2;
+        groups[group].push_back(demote_pages[i]);
+        for (int n = 0; n < group; n++) write_now(line_addr(demote_pages[i], 5 + n), 0, BURST_INCR, n);
+      end
+    ownership_check("counts of 1 to 3");
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on(2);
+    demotion_settle(count_base, moved);
+    demotion_off();
+    ownership_check("threshold 2");
+    foreach (groups[g])
+      foreach (groups[g][i])
+        if ((entry_tier(groups[g][i]) == TIER_HOT) != (g == 2))
+          tb_error($sformatf("page %0d with count %0d is in tier %0d under a threshold of 2", groups[g][i], g + 1,
+                             entry_tier(groups[g][i])));
+    if (moved != groups[0].size() + groups[1].size())
+      tb_error($sformatf("%0d demotions under a threshold of 2, expected %0d", moved,
+                         groups[0].size() + groups[1].size()));
+    read_every_line(demote_pages);
+    write_back_hot("watermarks, written back");
+    ownership_check("watermarks, written back");
+    expect_all_hot("watermarks");
+  endtask
+
+  // Compressor input rate over back-to-back blocks, seen as its frame reads. With the ping-pong buffer the reads
+  // of blocks 0 and 1 go out together, and each later read goes out as a block finishes, so the gap between the
+  // reads of blocks 2 and 3 is the time of one block.
+  longint enc_block_read[longint unsigned];
+
+  task automatic enc_read_watch(longint unsigned pool_low, longint unsigned pool_high);
+    enc_block_read.delete();
+    while (!stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.arvalid && mem.vif.arready && longint'(mem.vif.araddr) >= pool_low &&
+          longint'(mem.vif.araddr) < pool_high) begin
+        longint unsigned key = (longint'(mem.vif.araddr) - pool_low) / 1024;
+        if (!enc_block_read.exists(key)) enc_block_read[key] = cycle;
+      end
+    end
+  endtask
+
+  task automatic demote_enc_rate();
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint block_read[4];
+    longint first_reads[$];
+    longint gaps = 0;
+    int unsigned pages = 0;
+    real block_rate;
+    real page_rate;
+    longint unsigned pool_low;
+    longint unsigned pool_high;
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 18; i++) write_corpus_page(60 + i, i % 3 + 1, 1800 + i);
+    ownership_check("before demotion");
+    pool_low = longint'(layout.pool_base[0]) * 512;
+    pool_high = pool_low + longint'(layout.pool_count[0]) * 4096;
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    fork
+      enc_read_watch(pool_low, pool_high);
+    join_none
+    demotion_settle(count_base, moved);
+    demotion_off();
+    disable fork;
+    for (longint unsigned frame = 0; frame < layout.pool_count[0]; frame++) begin
+      bit any = 0;
+      for (int block = 0; block < 4; block++) begin
+        block_read[block] = enc_block_read.exists(4 * frame + block) ? enc_block_read[4*frame+block] : -1;
+        any |= block_read[block] >= 0;
+      end
+      if (!any) continue;
+      if (block_read[0] < 0 || block_read[1] < 0 || block_read[2] < 0 || block_read[3] < 0) begin
+        tb_error($sformatf("frame %0d: reads of blocks 0 to 3 at %0d, %0d, %0d and %0d", frame, block_read[0],
+                           block_read[1], block_read[2], block_read[3]));
+        continue;
+      end
+      gaps += block_read[3] - block_read[2];
+      first_reads.push_back(block_read[0]);
+      pages++;
+    end
+    if (pages != moved) tb_error($sformatf("%0d frames read for %0d demotions", pages, moved));
+    if (pages < 2) begin
+      tb_error("too few demotions to measure the compressor");
+      return;
+    end
+    first_reads.sort();
+    block_rate = 1024.0 * pages / gaps;
+    page_rate = 4096.0 * (pages - 1) / (first_reads[$] - first_reads[0]);
+    $display("MEASURE compressor input rate per block at the top level %.2f bytes per cycle over %0d pages (target 8)%s",
+             block_rate, pages, block_rate >= 7.95 ? "" : " MISS");
+    $display("MEASURE compressor input rate from page to page at the top level %.2f bytes per cycle (printed only)",
+             page_rate);
+    if (block_rate < 7.95) tb_error($sformatf("compressor takes %.1f cycles per 1 KB block", 1.0 * gaps / pages));
+    read_every_line(demote_pages);
+    ownership_check("end of test");
   endtask
 
   // Cold pages read past the promotion threshold are promoted while free frames are above the higher of the
