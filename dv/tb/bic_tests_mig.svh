@@ -1096,7 +1096,7 @@
     demote_start(256, 16, 8);
     if (layout.dram_pages != 256) tb_error($sformatf("testbench: layout needs %0d DRAM pages", layout.dram_pages));
     write_corpora(200, 2, 1000);
-    demote_cycle("1 MB", 0);
+    demote_cycle("1 MB");
   endtask
 
   // Watermarks and thresholds at both ends of their range: nothing is demoted with the low watermark at 0, with
@@ -1167,8 +1167,7 @@
     write_back_hot("small cap, written back");
     ownership_check("small cap, written back");
     apb.write(REG_CAP, 32'h8000_0000);
-    // the write-back round above changed every page, so the corpus tiers no longer apply
-    demote_cycle("unlimited cap", 0);
+    demote_cycle("unlimited cap");
   endtask
 
   // memory port events of one demotion
