@@ -315,8 +315,8 @@ Every test reads every line back against the model and ends with the ownership c
        and accepted 12, 5 and 2 cycles before, at, and 2 and 6 cycles after the last extent
        B, which the DRAM model holds 300 cycles. A write accepted before that B must
        abandon the demotion (counter 12 up by one, counter 11 unchanged). A later one may
-       find the page cold and promote it (counters 11 and 10 up by one). The write is OKAY
-       and the page ends hot with ``MIG`` 0.
+       find the page cold and promote it (counters 11 and 10 up by one). The write is OKAY,
+       the page ends hot with ``MIG`` 0, and every block written decodes to the frame read.
      - O1, O3
    * - ``demote_watermarks`` (two seeds)
      - both frame watermarks four frames above the free count: 4 to 12 demotions, the free
@@ -366,11 +366,13 @@ Demotion cases
    * - ownership after quiesce and FLUSH, liblz4 decode of every cold extent
      - every test above
 
-liblz4 decodes the extent of every page that is cold at a FLUSH. A block written for a
-demotion that is later abandoned, or for a page promoted again before the next FLUSH, is
-not decoded, because the page it belonged to is not known from the ports. In
-``demote_write_phase`` and ``demote_write_mid`` such pages are checked only through the
-data read back after their promotion.
+liblz4 decodes the extent of every page that is cold at a FLUSH. In ``demote_write_phase``
+the testbench also keeps the frame beats returned to the compressor and the extent writes
+that follow, and after each round decodes the written bytes with liblz4 against those
+beats, taking each block as the shortest stream that decodes to its 1 KB, or else a raw
+copy. That covers demotions abandoned after their extent write as well. In the other
+tests a block written for a demotion that is later abandoned, or for a page promoted again
+before the next FLUSH, is checked only through the data read back after its promotion.
 
 Cold-read targets
 ~~~~~~~~~~~~~~~~~

@@ -302,3 +302,35 @@ int cold_decode_extent(uint64_t addr, const unsigned *length, uint8_t *page) {
   }
   return failed;
 }
+
+/* Decodes the four blocks that a demotion wrote from a DRAM byte address, without their lengths, against the page
+   image set with cold_set_line. Each block is the shortest stream that liblz4 decodes to its 1 KB of the image, or
+   else a raw copy of it. Returns a mask of blocks that match neither, and 0x10 when the blocks run past the bytes
+   written. */
+int cold_check_written(uint64_t addr, int bytes) {
+  uint8_t stored[4096 + 64];
+  uint8_t out[BLOCK];
+  int at = 0;
+  int failed = 0;
+  if (bytes > 4096) bytes = 4096;
+  for (int i = 0; i < bytes; i += 64) dram_get_line(addr + (uint64_t)i, &stored[i]);
+  for (int k = 0; k < BLOCKS; k++) {
+    const uint8_t *expect = &cold.image[k * BLOCK];
+    int length = 0;
+    for (int n = 1; n < BLOCK && at + n <= bytes && !length; n++)
+      if (LZ4_decompress_safe((const char *)&stored[at], (char *)out, n, BLOCK) == BLOCK &&
+          memcmp(out, expect, BLOCK) == 0)
+        length = n;
+    if (!length && at + BLOCK <= bytes && memcmp(&stored[at], expect, BLOCK) == 0) length = BLOCK;
+    if (!length) {
+      printf("ERROR cold model: block %d written at %llx does not decode to the page that was compressed\n", k,
+             (unsigned long long)(addr + (uint64_t)at));
+      failed |= 1 << k;
+      break;
+    }
+    at += length;
+  }
+  if (failed) failed |= at + 1 > bytes ? 0x10 : 0;
+  printf("written blocks at %llx: %d of %d bytes used, mask %x\n", (unsigned long long)addr, at, bytes, failed);
+  return failed;
+}

@@ -19,6 +19,7 @@ import "DPI-C" function int cold_length(int block);
 import "DPI-C" function int cold_class();
 import "DPI-C" function int cold_corrupt(int block, int kind, int unsigned seed);
 import "DPI-C" function int cold_corrupt_mask();
+import "DPI-C" function int cold_check_written(longint unsigned addr, int bytes);
 import "DPI-C" function void bm_load_cold(longint unsigned page, int cls, int unsigned loc);
 import "DPI-C" function int bm_page_tier(longint unsigned page);
 import "DPI-C" function int bm_page_corrupt(longint unsigned page);

@@ -1181,6 +1181,10 @@
   longint phase_cycle[4];
   longint last_extent_b;
   bit phase_watch_on;
+  line_t compressed_lines[64];
+  int unsigned compressed_beats;
+  longint extent_start;
+  int unsigned extent_lines;
 
   function automatic bit in_extent_pools(longint unsigned addr);
     for (int c = 1; c < POOLS; c++)
@@ -1192,12 +1196,16 @@
 
   // Records the first read of the frame, its 64th read beat, the first extent write and the B that leaves no extent
   // write outstanding. Runs while phase_watch_on is set.
+  // The frame data returned to the compressor is kept, so that the blocks it writes can be decoded against what it
+  // read.
   task automatic phase_watch(longint unsigned frame_addr);
-    bit frame_ids[int unsigned];
+    int unsigned frame_line[int unsigned];
     bit extent_ids[int unsigned];
-    int unsigned frame_beats = 0;
     foreach (phase_cycle[i]) phase_cycle[i] = -1;
     last_extent_b = -1;
+    compressed_beats = 0;
+    extent_start = -1;
+    extent_lines = 0;
     while (phase_watch_on && !stop_requested) begin
       @(posedge env.host_vif.clk);
       if (mem.vif.bvalid && mem.vif.bready && extent_ids.exists(int'(mem.vif.bid))) begin
@@ -1205,20 +1213,38 @@
         last_extent_b = cycle;
         if (extent_ids.size() == 0 && phase_cycle[PHASE_DRAIN] < 0) phase_cycle[PHASE_DRAIN] = cycle;
       end
-      if (mem.vif.rvalid && mem.vif.rready && frame_ids.exists(int'(mem.vif.rid))) begin
-        if (++frame_beats == 64) phase_cycle[PHASE_COMPRESS] = cycle;
-        if (mem.vif.rlast) frame_ids.delete(int'(mem.vif.rid));
+      if (mem.vif.rvalid && mem.vif.rready && frame_line.exists(int'(mem.vif.rid))) begin
+        int unsigned id = int'(mem.vif.rid);
+        compressed_lines[frame_line[id]%64] = mem.vif.rdata;
+        frame_line[id]++;
+        if (++compressed_beats == 64) phase_cycle[PHASE_COMPRESS] = cycle;
+        if (mem.vif.rlast) frame_line.delete(id);
       end
       if (mem.vif.arvalid && mem.vif.arready && longint'(mem.vif.araddr) >= frame_addr &&
           longint'(mem.vif.araddr) < frame_addr + 4096) begin
-        frame_ids[int'(mem.vif.arid)] = 1;
+        frame_line[int'(mem.vif.arid)] = int'((longint'(mem.vif.araddr) - frame_addr) / 64);
         if (phase_cycle[PHASE_FRAME_READ] < 0) phase_cycle[PHASE_FRAME_READ] = cycle;
       end
       if (mem.vif.awvalid && mem.vif.awready && in_extent_pools(longint'(mem.vif.awaddr))) begin
         extent_ids[int'(mem.vif.awid)] = 1;
+        if (extent_start < 0) extent_start = longint'(mem.vif.awaddr);
+        extent_lines += int'(mem.vif.awlen) + 1;
         if (phase_cycle[PHASE_EXTENT_WRITE] < 0) phase_cycle[PHASE_EXTENT_WRITE] = cycle;
       end
     end
+  endtask
+
+  // every block of the extent written, decoded by liblz4 against the frame lines that the compressor read
+  task automatic check_written_blocks(string what);
+    if (extent_start < 0) return;
+    if (compressed_beats != 64) begin
+      tb_error($sformatf("%s: %0d frame beats read before the extent write", what, compressed_beats));
+      return;
+    end
+    foreach (compressed_lines[line]) cold_set_line(line, compressed_lines[line]);
+    if (cold_check_written(extent_start, 64 * extent_lines) != 0)
+      tb_error($sformatf("%s: the blocks written at %h do not decode to the frame that was read", what,
+                         extent_start));
   endtask
 
   // the B of the extent writes seen so far, as the DRAM model has scheduled them
@@ -1322,6 +1348,7 @@
         tb_error($sformatf("%s: %0d promotions after %0d committed demotions", what, counts_end[0] - counts_start[0],
                            settled));
       if (counts_end[2] != counts_start[2]) abandoned_rounds++;
+      check_written_blocks(what);
       read_every_line('{page});
       ownership_check(what);
       if (entry_tier(page) != TIER_HOT || dram_entry(page) >> 2 & 128'h3)
