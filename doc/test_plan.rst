@@ -308,6 +308,11 @@ Every test reads every line back against the model and ends with the ownership c
        are at ``FRAME_RESERVE`` or at ``FRAME_LOW_WM``, and pages read 6 times are promoted
        once free frames are above both
      - L1
+   * - ``policy_promote_limits``
+     - preloaded cold pages under a promotion threshold of 0 (one read promotes) and of 63
+       (62 reads do not, the 63rd does, 70 do), pages never read stay cold; the model's
+       image check after every FLUSH
+     - 
    * - ``demote_write_phase``
      - one page demoted at a time (the only count at the threshold of 1), with a write
        placed by the memory port: at the first frame read and 24 cycles into it, at the
@@ -356,7 +361,8 @@ Demotion cases
    * - host space and DRAM of 1 MB
      - ``demote_one_mb``
    * - watermarks and thresholds at their extremes and at a boundary
-     - ``demote_limits``, ``demote_watermarks``, ``policy_promote``
+     - ``demote_limits``, ``demote_watermarks``, ``policy_promote``,
+       ``policy_promote_limits``
    * - cap at zero, small and unlimited
      - ``demote_cap``, ``demote_cap_rate``, ``cold_promote_cap``
    * - more write-triggered promotions than migration slots

@@ -25,6 +25,7 @@
       "demote_watermarks": demote_watermarks();
       "demote_enc_rate": demote_enc_rate();
       "policy_promote": policy_promote();
+      "policy_promote_limits": policy_promote_limits();
       default: found = 0;
     endcase
   endtask
@@ -179,14 +180,17 @@
     end
   endtask
 
-  // quiesce, FLUSH, the model's image check, then the ownership walk
-  task automatic ownership_check(string what, bit reenable = 1);
+  // Quiesce, FLUSH, the model's image check, then the ownership walk. The walk counts every item past BUMP as never
+  // allocated, so it is left out where the testbench preloaded cold pages and only the model's check runs.
+  task automatic ownership_check(string what, bit reenable = 1, bit walk = 1);
     int unsigned errors;
     bit was_enabled = env.enabled;
     env.flush_and_check(0);
     if (stop_requested) return;
-    ownership_walk(what, errors);
-    tb_note($sformatf("%s: ownership walk after FLUSH, %0d errors", what, errors));
+    if (walk) begin
+      ownership_walk(what, errors);
+      tb_note($sformatf("%s: ownership walk after FLUSH, %0d errors", what, errors));
+    end
 
     // pages that the block demoted or promoted on its own take their tier from DRAM
     if (!env.strict_tier)
@@ -1541,6 +1545,58 @@
                                                        entry_tier(cold[i])));
     read_every_line(demote_pages);
     ownership_check("end of test");
+  endtask
+
+  // The promotion threshold at both ends. At 0 a single read promotes a cold page. At 63 the 63rd read does and
+  // the 62nd does not, because counts saturate at 63.
+  task automatic policy_promote_limits();
+    longint unsigned pages[$] = '{300, 301, 302, 303, 304, 305};
+    longint unsigned promotions;
+    longint unsigned count_end;
+    layout.place(1024, 64, 48);
+    layout.epoch_len = 0;
+    layout.promote_threshold = 0;
+    layout.demote_threshold = 0;
+    layout.frame_low_wm = 0;
+    layout.frame_high_wm = 0;
+    layout.ext_low_wm = 0;
+    env.strict_tier = 0;
+    env.start();
+    foreach (pages[i])
+      if (env.preload_corpus(pages[i], i % 3 + 1, 2200 + i) < 0)
+        tb_error($sformatf("testbench: page %0d does not fit 3 KB", pages[i]));
+    read_stat(STAT_PROMOTE, promotions);
+
+    read_now(line_addr(300, 7), 0, BURST_INCR, 1);
+    read_now(line_addr(301, 40), 3, BURST_WRAP, 2);
+    env.wait_cycles(5000);
+    ownership_check("threshold 0", 1, 0);
+    read_stat(STAT_PROMOTE, count_end);
+    if (count_end - promotions != 2) tb_error($sformatf("%0d promotions after one read of each of two cold pages "
+                                                        + "with a threshold of 0", count_end - promotions));
+    foreach (pages[i])
+      if (entry_tier(pages[i]) != (i < 2 ? TIER_HOT : TIER_COLD))
+        tb_error($sformatf("threshold 0: page %0d is in tier %0d", pages[i], entry_tier(pages[i])));
+
+    apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd63});
+    for (int n = 0; n < 62; n++) read_now(line_addr(302, n), 0, BURST_INCR, n % 4);
+    for (int n = 0; n < 70; n++) read_now(line_addr(303, n % 64), 0, BURST_INCR, n % 4);
+    env.wait_cycles(5000);
+    ownership_check("threshold 63", 1, 0);
+    if (entry_tier(302) != TIER_COLD) tb_error($sformatf("page 302 read 62 times under a threshold of 63 is in tier %0d",
+                                                         entry_tier(302)));
+    if (entry_tier(303) != TIER_HOT) tb_error($sformatf("page 303 read 70 times under a threshold of 63 is in tier %0d",
+                                                        entry_tier(303)));
+    read_now(line_addr(302, 63), 0, BURST_INCR, 3);
+    env.wait_cycles(5000);
+    ownership_check("63rd read", 1, 0);
+    if (entry_tier(302) != TIER_HOT) tb_error($sformatf("page 302 read 63 times under a threshold of 63 is in tier %0d",
+                                                        entry_tier(302)));
+    foreach (pages[i])
+      if (i >= 4 && entry_tier(pages[i]) != TIER_COLD)
+        tb_error($sformatf("page %0d, never read, is in tier %0d", pages[i], entry_tier(pages[i])));
+    foreach (pages[i]) read_now(line_addr(pages[i], 0), 63);
+    ownership_check("end of test", 1, 0);
   endtask
 
   // Demotions take extents of every class, and policy promotions free them again. FLUSH puts the freed pointers on
