@@ -828,7 +828,7 @@
   // the page as it was.
   task automatic check_refusal(host_txn txn, string what);
     int unsigned tier = bm_page_tier(txn.addr >> 12);
-    refused_pages[txn.addr>>12] = 1;
+    refused_pages[txn.addr >> 12] = 1;
     if (!txn.alloc_fail) tb_error($sformatf("%s: %s refused without an allocation failure in the model", what,
                                             txn.describe()));
     expect_record(1, CAUSE_ALLOC, txn.id, {txn.addr[37:6], 6'd0}, {what, ", refused write"});
@@ -860,14 +860,16 @@
       if (serial) begin
         wait_txn(txn);
         if (txn.resp_seen.size() > 0 && txn.resp_seen[0] == RESP_SLVERR) begin
-          refused++;
           env.wait_cycles(8);
           check_refusal(txn, what);
         end
       end
     end
     env.wait_host_idle();
-    foreach (txns[i]) check_txn_resp(txns[i], txns[i].alloc_fail ? RESP_SLVERR : RESP_OKAY, what);
+    foreach (txns[i]) begin
+      check_txn_resp(txns[i], txns[i].alloc_fail ? RESP_SLVERR : RESP_OKAY, what);
+      if (txns[i].resp_seen.size() > 0 && txns[i].resp_seen[0] == RESP_SLVERR) refused++;
+    end
     read_stat(STAT_ALLOC_REFUSED, stat_after);
     if (serial)
       tb_note($sformatf("%s: %0d of %0d writes refused, %0d allowed by the free frames", what, refused, txns.size(),
