@@ -266,7 +266,8 @@ Every test reads every line back against the model and ends with the ownership c
      - Review findings
    * - ``demote_corpus``
      - three pages of every corpus, demoted with their entries still dirty in the cache,
-       then written back to hot, then demoted and written back again
+       then written back to hot, then demoted and written back again, with the tiers
+       checked after both passes
      - 
    * - ``demote_write_mid``
      - writes and reads at random delays of up to 120 cycles to 24 pages while they are
