@@ -757,7 +757,6 @@
     env.write_image(108, 3);
     demote_pages.push_back(108);
     demote_kind[108] = -1;
-    demote_lz4_class[108] = -1;
     ownership_check("before demotion");
     clear_stats();
 
