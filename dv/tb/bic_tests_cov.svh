@@ -49,14 +49,14 @@
     env.start();
     demote_pages.delete();
     demote_kind.delete();
-    demote_lz4_class.delete();
+    refused_pages.delete();
     quiet_knobs();
 
     // text pages, and pages of one random block and three text blocks that need the 3 KB class
     for (int n = 0; n < 12; n++) write_corpus_page(100 + n, CORPUS_TEXT, 800 + n);
     for (int n = 0; n < 8; n++) begin
       longint unsigned page = 120 + n;
-      demote_lz4_class[page] = cold_pack_blocks(CORPUS_RANDOM, CORPUS_TEXT, CORPUS_TEXT, CORPUS_TEXT, 900 + n);
+      void'(cold_pack_blocks(CORPUS_RANDOM, CORPUS_TEXT, CORPUS_TEXT, CORPUS_TEXT, 900 + n));
       env.write_image(page, n);
       demote_pages.push_back(page);
       demote_kind[page] = CORPUS_TEXT;

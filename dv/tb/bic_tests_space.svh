@@ -17,8 +17,8 @@
 
   // a page whose blocks come from different corpora, to reach a chosen extent class
   task automatic write_mixed_page(longint unsigned page, int kinds[4], int unsigned seed);
-    demote_lz4_class[page] = cold_pack_blocks(kinds[0], kinds[1], kinds[2], kinds[3], seed);
-    tb_note($sformatf("page %0d: class %0d with liblz4", page, demote_lz4_class[page]));
+    int lz4_class = cold_pack_blocks(kinds[0], kinds[1], kinds[2], kinds[3], seed);
+    tb_note($sformatf("page %0d: class %0d with liblz4", page, lz4_class));
     env.write_image(page, page % 16);
     demote_pages.push_back(page);
     demote_kind[page] = CORPUS_SPARSE;
