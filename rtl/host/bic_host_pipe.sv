@@ -610,6 +610,45 @@ module bic_host_pipe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |-> s3_r.count || counted_r[s3_r.tag])
   else $error("bic_host_pipe: cold read never counted");
+
+  // pin ownership: every pin in the cache belongs to exactly one live slot
+  logic [SLOTS-1:0] slot_pin_r;
+  logic unpin_valid;
+
+  assign unpin_valid = o_mg_op_rsp_valid && (s3_r.op == OP_MIG_WRITE || s3_r.op == OP_MIG_UNPIN) &&
+      o_mg_op_rsp.status == MC_HIT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_pin_r <= '0;
+    end else begin
+      if (unpin_valid) begin
+        slot_pin_r[s3_r.slot] <= 1'b0;
+      end
+      if (o_mc_s3_pin) begin
+        slot_pin_r[create_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mc_s3_pin == create_valid)
+  else $error("bic_host_pipe: slot created without its pin, or pin set without a slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mc_s3_pin |-> !slot_live[create_slot] && s3_slot_match == '0)
+  else $error("bic_host_pipe: pin set for a page that a live slot holds");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s3_r.host && i_mc_rsp_valid && i_mc_rsp.status == MC_HIT && i_mc_rsp.pinned |->
+      s3_slot_match != '0)
+  else $error("bic_host_pipe: page %0h pinned in the cache without a live slot", s3_r.page);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpin_valid |-> slot_pin_r[s3_r.slot])
+  else $error("bic_host_pipe: unpin by slot %0d that holds no pin", s3_r.slot);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mg_release_valid |-> !slot_pin_r[i_mg_release_slot])
+  else $error("bic_host_pipe: slot %0d released with its pin still set", i_mg_release_slot);
 `endif
 
 endmodule

@@ -201,13 +201,15 @@ module bic_host_pipe_decide
   assign o_mg_claim_valid = decision == DECIDE_CLAIM;
   assign o_mg_claim_kind = (s3_tier == TIER_COLD) ? MIG_KIND_WPROMO : MIG_KIND_ZFILL;
   assign o_mg_claim_block = i_s3.line_lo[LINE_W-1-:$bits(o_mg_claim_block)];
-  assign o_mc_s3_pin = o_mg_claim_valid;
 
   // migration op responses; a pin of a page that already has a slot is refused
   assign pin_create = s3_mig && i_s3.op == OP_MIG_PIN && i_mc_rsp.status == MC_HIT &&
       i_mc_rsp.pinned && !s3_slot_hit;
   assign pin_duplicate = s3_mig && i_s3.op == OP_MIG_PIN && i_mc_rsp.status == MC_HIT &&
       s3_slot_hit;
+
+  // the cache sets a pin only for a slot created here
+  assign o_mc_s3_pin = o_mg_claim_valid || pin_create;
   assign o_mg_op_rsp_valid = s3_mig;
   assign o_mg_op_rsp.slot = i_s3.slot;
   assign o_mg_op_rsp.status = pin_duplicate ? MC_PIN_NO : i_mc_rsp.status;
@@ -386,6 +388,10 @@ module bic_host_pipe_decide
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pin_create |-> !i_slot_live[i_s3.slot])
   else $error("bic_host_pipe_decide: pin of a live slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_mig && i_s3.op == OP_MIG_PIN && o_mg_op_rsp.status == MC_HIT |-> o_mc_s3_pin)
+  else $error("bic_host_pipe_decide: pin granted to the engine but not set in the cache");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |-> !i_s3.tag[TAG_W-1])
   else $error("bic_host_pipe_decide: cold read for a write tag");

@@ -125,6 +125,7 @@ module bic_meta_cache
   logic        [ META_WAYS-1:0]              next_pin_host;
   logic                                      pin_apply;
   logic        [     WAY_W-1:0]              pin_way;
+  logic                                      pin_host;
   logic        [    PAGE_W-1:0]              s3_page;
   logic                                      s3_flush;
 
@@ -377,6 +378,7 @@ module bic_meta_cache
       .i_s3_pin         (i_s3_pin),
       .o_pin_apply      (pin_apply),
       .o_pin_way        (pin_way),
+      .o_pin_host       (pin_host),
       .o_rsp_valid      (o_rsp_valid),
       .o_rsp            (o_rsp),
       .o_retry_wake     (o_retry_wake),
@@ -401,7 +403,7 @@ module bic_meta_cache
       end
       if (pin_apply) begin
         pin_r[s3_page[SET_W-1:0]][pin_way] <= 1'b1;
-        pin_host_r[s3_page[SET_W-1:0]][pin_way] <= 1'b1;
+        pin_host_r[s3_page[SET_W-1:0]][pin_way] <= pin_host;
       end
     end
   end
@@ -577,6 +579,14 @@ module bic_meta_cache
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_pin |-> pin_apply)
   else $error("bic_meta_cache: stage 3 pin without a pinnable hit");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_kind_r != KIND_NONE |-> (next_pin & ~row_pin) == '0)
+  else $error("bic_meta_cache: pin set outside stage 3");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pin_apply |-> !pin_r[s3_page[SET_W-1:0]][pin_way])
+  else $error("bic_meta_cache: stage 3 pin of a way that is already pinned");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_kind_r != KIND_NONE |-> (row_valid & row_pending) == '0)

@@ -56,6 +56,7 @@ module bic_meta_decide
     input  logic                                      i_s3_pin,
     output logic                                      o_pin_apply,
     output logic        [     WAY_W-1:0]              o_pin_way,
+    output logic                                      o_pin_host,
     output logic                                      o_rsp_valid,
     output mc_rsp_t                                   o_rsp,
     output logic                                      o_retry_wake,
@@ -168,6 +169,7 @@ module bic_meta_decide
   logic                                     s3_pin_ok_r;
   logic                                     s3_host_op_r;
   logic                                     s3_may_pin_r;
+  logic                                     s3_pin_host_r;
   logic        [      HOT_W-1:0]            s3_hot_r;
   logic        [    EPOCH_W-1:0]            s3_epoch_r;
   logic                                     s3_written_r;
@@ -195,10 +197,10 @@ module bic_meta_decide
   assign hit = hit_vector != '0;
   assign hit_way = lowest(hit_vector);
 
-  // the host op in stage 3 may still pin its way, so count it as pinned
+  // the op in stage 3 may still pin its way, so count it as pinned
   assign s3_exclude = (s3_may_pin_r && (s3_page_r[SET_W-1:0] == s2_set)) ? s3_way_select_r : '0;
   assign pin_eff = i_row_pin | s3_exclude;
-  assign pin_host_eff = i_row_pin_host | s3_exclude;
+  assign pin_host_eff = i_row_pin_host | (s3_pin_host_r ? s3_exclude : '0);
   assign pins_total = ones(pin_eff);
   assign pins_policy = ones(pin_eff & ~pin_host_eff);
 
@@ -324,10 +326,6 @@ module bic_meta_decide
       if (host_update || mig_write) begin
         o_next_dirty = o_next_dirty | hit_vector;
       end
-      if (pin_grant) begin
-        o_next_pin = o_next_pin | hit_vector;
-        o_next_pin_host = i_host_class ? (o_next_pin_host | hit_vector) : (o_next_pin_host & ~hit_vector);
-      end
       if (unpin) begin
         o_next_pin = o_next_pin & ~hit_vector;
         o_next_pin_host = o_next_pin_host & ~hit_vector;
@@ -429,7 +427,7 @@ module bic_meta_decide
       s3_flush_r <= i_s2_flush;
       s3_alloc_r <= i_s2_req && allocate;
       s3_wb_r <= s2_wb;
-      s3_may_pin_r <= i_s2_req && pin_ok;
+      s3_may_pin_r <= i_s2_req && (pin_ok || pin_grant);
     end
   end
 
@@ -443,6 +441,7 @@ module bic_meta_decide
     s3_pinned_r <= i_row_pin[hit_way] || pin_grant || (o_pin_apply && (s3_exclude[hit_way]));
     s3_pin_ok_r <= pin_ok;
     s3_host_op_r <= is_host_op;
+    s3_pin_host_r <= is_host_op || i_host_class;
     s3_hot_r <= host_update ? new_hot : sel_hot;
     s3_epoch_r <= host_update ? i_epoch : sel_epoch;
     s3_written_r <= !mig_write && (sel_written || host_write);
@@ -479,8 +478,12 @@ module bic_meta_decide
   assign o_rsp.pin_ok = s3_pin_ok_r;
   assign o_rsp.entry = s3_entry;
 
+  // Host claims and MIG_PIN grants both set their pin here, once the host pipeline has taken
+  // them. A pin set in stage 2 would stay behind when stage 3 refuses a page that a committing
+  // slot still holds.
   assign o_pin_apply = i_s3_pin && s3_req_r && s3_may_pin_r;
   assign o_pin_way = s3_way_r;
+  assign o_pin_host = s3_pin_host_r;
 
   // miss register and write-back slot of the op
   assign o_alloc_valid = i_s2_req && allocate;

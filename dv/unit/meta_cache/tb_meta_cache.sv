@@ -14,6 +14,7 @@ module tb_meta_cache;
     logic        host_class;
     bit          count;
     meta_entry_t entry;
+    bit          refuse;
     longint      issue_cycle;
   } op_t;
 
@@ -168,6 +169,9 @@ module tb_meta_cache;
   op_t park_retry[$];
   int issue_percent;
   int s3_pin_percent;
+  int pin_refuse_percent;
+  longint commit_cycle;
+  longint refuse_gap;
   longint last_progress;
   longint prev_issue_cycle;
   int prev_set;
@@ -186,6 +190,7 @@ module tb_meta_cache;
   int count_pin_no;
   int count_retry;
   int count_s3_pin;
+  int count_pin_refused;
 
   function automatic void fail(string message);
     errors++;
@@ -313,7 +318,7 @@ module tb_meta_cache;
   endfunction
 
   function automatic void enqueue(pipe_op_e op, int page, logic host_class = 0,
-                                  meta_entry_t entry = '0, bit count = 1);
+                                  meta_entry_t entry = '0, bit count = 1, bit refuse = 0);
     op_t o;
     o.id = next_id++;
     o.op = op;
@@ -321,6 +326,7 @@ module tb_meta_cache;
     o.host_class = host_class;
     o.count = count && (op == OP_HOST_READ || op == OP_HOST_WRITE);
     o.entry = entry;
+    o.refuse = refuse;
     o.issue_cycle = 0;
     ready_q.push_back(o);
   endfunction
@@ -399,7 +405,14 @@ module tb_meta_cache;
               fail($sformatf("pin of %0h granted beyond the limits", o.page));
             end
             if (!rsp.pinned) fail("pin granted without pinned flag");
-            model_pin[o.page] = o.host_class ? 2 : 1;
+            // stage 3 turns the pin away when a live slot still holds the page
+            if (o.refuse || $urandom_range(0, 99) < pin_refuse_percent) begin
+              count_pin_refused++;
+              refuse_gap = o.issue_cycle - commit_cycle;
+            end else begin
+              s3_pin = 1'b1;
+              model_pin[o.page] = o.host_class ? 2 : 1;
+            end
           end
           OP_MIG_WRITE: begin
             if (model_pin[o.page] == 0) fail($sformatf("commit of unpinned page %0h", o.page));
@@ -411,6 +424,7 @@ module tb_meta_cache;
             model_dirty[o.page] = 1;
             model_pin[o.page] = 0;
             pin_busy[o.page] = 0;
+            commit_cycle = o.issue_cycle;
           end
           OP_MIG_UNPIN: begin
             if (model_pin[o.page] == 0) fail($sformatf("unpin of unpinned page %0h", o.page));
@@ -458,7 +472,8 @@ module tb_meta_cache;
     endcase
     prev_issue_cycle = o.issue_cycle;
     prev_set = set;
-    prev_may_pin = is_host(o.op) && rsp.status == MC_HIT && rsp.pin_ok && !s3_pin;
+    prev_may_pin = ((is_host(o.op) && rsp.pin_ok) || o.op == OP_MIG_PIN) && rsp.status == MC_HIT &&
+        !s3_pin;
   endfunction
 
   function automatic void check_fill();
@@ -834,6 +849,7 @@ module tb_meta_cache;
     ready_percent = 80;
     issue_percent = 90;
     s3_pin_percent = 0;
+    pin_refuse_percent = 0;
     stray_traffic = 1;
   endfunction
 
@@ -978,6 +994,35 @@ module tb_meta_cache;
     if (pins_in_set(44, 0) != HOST_PIN_MAX) fail("stage 3 pins did not reach the limit");
     unpin_all();
     end_test("pin_limits", start);
+  endtask
+
+  // A pin of a page whose commit is one cycle ahead is turned away in stage 3, and must leave
+  // no pin behind for the host write that follows.
+  task automatic test_pin_refused();
+    int start;
+    int page;
+    begin_test("pin_refused", start);
+    page = page_at(88, 3);
+    place(page);
+    enqueue(OP_HOST_READ, page);
+    drain("refused pin, fill");
+    enqueue(OP_MIG_PIN, page);
+    drain("refused pin, first pin");
+    if (model_pin[page] == 0) fail("first pin not granted");
+    issue_percent = 100;
+    pin_busy[page] = 1;
+    refuse_gap = -1;
+    enqueue(OP_MIG_WRITE, page, 0, valid_entry());
+    enqueue(OP_MIG_PIN, page, 0, '0, 1, 1);
+    drain("refused pin behind the commit");
+    if (refuse_gap != 1) fail($sformatf("pin issued %0d cycles after the commit, not 1", refuse_gap));
+    enqueue(OP_HOST_WRITE, page);
+    drain("refused pin, host write");
+    enqueue(OP_MIG_PIN, page);
+    drain("refused pin, next pin");
+    if (model_pin[page] == 0) fail("pin refused after the turned-away pin");
+    unpin_all();
+    end_test("pin_refused", start);
   endtask
 
   task automatic test_write_flush();
@@ -1300,6 +1345,7 @@ module tb_meta_cache;
     begin_test(name, start);
     void'($urandom(seed));
     s3_pin_percent = 25;
+    pin_refuse_percent = 25;
     clean = with_clean;
     issue_percent = 60 + $urandom_range(0, 40);
     ready_percent = 50 + $urandom_range(0, 50);
@@ -1394,6 +1440,7 @@ module tb_meta_cache;
     test_merge();
     test_evict_refill();
     test_pin_limits();
+    test_pin_refused();
     test_write_flush();
     test_init();
     test_hotness();
@@ -1415,8 +1462,8 @@ module tb_meta_cache;
       for (int i = 0; i < soak; i++) test_random(1000 + i, 6000, i % 3 == 0, i % 2 == 0);
     end
 
-    $display("cycles %0d, retries %0d, pin refusals %0d, stage 3 pins %0d, bad %0d", cycle,
-             count_retry, count_pin_no, count_s3_pin, count_bad);
+    $display("cycles %0d, retries %0d, pin refusals %0d, stage 3 pins %0d, pins turned away %0d, bad %0d",
+             cycle, count_retry, count_pin_no, count_s3_pin, count_pin_refused, count_bad);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
