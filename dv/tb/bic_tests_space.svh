@@ -3,6 +3,7 @@
     found = 1;
     case (name)
       "refill_ar_held": refill_ar_held();
+      "demote_repin": demote_repin();
       default: found = 0;
     endcase
   endtask
@@ -91,4 +92,46 @@
     for (int c = 0; c < POOLS; c++) read_pool(c, pool);
     read_every_line(demote_pages);
     ownership_check("end of test");
+  endtask
+
+  // Zero writes keep all-zero pages flipping between zero pages and hot frames while the scanner demotes them, and
+  // the scanner reads DRAM lines that the cleaning walk has not written back yet. A page can then be offered again
+  // while its last commit is in flight. A pin left behind by that refused offer keeps a hot page from ever being
+  // demoted again, and keeps a write to a zero page retrying until the watchdog fires.
+  task automatic demote_repin();
+    host_txn txns[$];
+    longint unsigned count_base;
+    longint unsigned moved;
+    demote_start(1024, 64, 24);
+    for (int i = 0; i < 24; i++) write_corpus_page(40 + i, (i % 6 == 5) ? CORPUS_SPARSE : CORPUS_ZERO, 900 + i);
+    ownership_check("before demotion");
+    read_stat(STAT_DEMOTE, count_base);
+    busy_knobs();
+    demotion_on();
+    for (int i = 0; i < 1500 && !stop_requested; i++) begin
+      longint unsigned page = demote_pages[$urandom_range(demote_pages.size() - 1, 0)];
+      host_txn txn = make_write(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, $urandom_range(7, 0));
+      if (demote_kind[page] == CORPUS_ZERO) txn.data[0] = '0;
+      while (host.pending >= 8 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(txn);
+      txns.push_back(txn);
+      env.wait_cycles($urandom_range(160, 0));
+    end
+    env.wait_host_idle();
+    foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, "write during repeated demotion");
+
+    // with the writes stopped every all-zero page must demote once more
+    demotion_settle(count_base, moved);
+    demotion_off();
+    quiet_knobs();
+    tb_note($sformatf("%0d demotions of %0d pages under %0d writes", moved, demote_pages.size(), txns.size()));
+    if (moved < 2 * demote_pages.size()) tb_error($sformatf("only %0d demotions, pages were not demoted again", moved));
+    ownership_check("repeated demotion");
+    foreach (demote_pages[i])
+      if (demote_kind[demote_pages[i]] == CORPUS_ZERO && entry_tier(demote_pages[i]) != 0)
+        tb_error($sformatf("all-zero page %0d is in tier %0d after the last demotion pass", demote_pages[i],
+                           entry_tier(demote_pages[i])));
+    read_every_line(demote_pages);
+    write_back_hot("repeated demotion, written back");
+    ownership_check("repeated demotion, written back");
   endtask
