@@ -611,7 +611,8 @@ module bic_host_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |-> s3_r.count || counted_r[s3_r.tag])
   else $error("bic_host_pipe: cold read never counted");
 
-  // pin ownership: every pin in the cache belongs to exactly one live slot
+  // pin ownership: every pin in the cache belongs to exactly one live slot, and only that
+  // slot unpins it
   logic [SLOTS-1:0] slot_pin_r;
   logic unpin_valid;
 
@@ -645,10 +646,6 @@ module bic_host_pipe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unpin_valid |-> slot_pin_r[s3_r.slot])
   else $error("bic_host_pipe: unpin by slot %0d that holds no pin", s3_r.slot);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mg_release_valid |-> !slot_pin_r[i_mg_release_slot])
-  else $error("bic_host_pipe: slot %0d released with its pin still set", i_mg_release_slot);
 `endif
 
 endmodule

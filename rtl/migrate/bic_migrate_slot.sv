@@ -585,6 +585,22 @@ module bic_migrate_slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_free_fire |-> phase_r == PH_FREE && flag_r.sent && flag_r.free != '0)
   else $error("bic_migrate_slot: free without request in slot %0d", SLOT);
+
+  // a slot unpins its page before it releases
+  logic pin_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pin_held_r <= 1'b0;
+    end else if (i_claim_valid || (phase_r == PH_PIN && i_op_rsp_valid && i_op_rsp.status == MC_HIT)) begin
+      pin_held_r <= 1'b1;
+    end else if ((phase_r == PH_COMMIT || phase_r == PH_UNPIN) && i_op_rsp_valid) begin
+      pin_held_r <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_take |-> !pin_held_r)
+  else $error("bic_migrate_slot: slot %0d released with its pin still set", SLOT);
 `endif
 
 endmodule
