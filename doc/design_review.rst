@@ -272,3 +272,18 @@ Ports and structure
      - target missed
      - Only a waiting host write raises a promotion's rank in the decompressor.
      - top: ``cold_latency_promote``
+   * - P6
+     - The scanner offers a page for demotion again from a DRAM line that the cleaning walk
+       has not written back yet, and its ``MIG_PIN`` reaches stage 2 in the cycle after the
+       page's last commit unpinned it. The cache set the pin in stage 2, and stage 3 then
+       answered ``PIN_NO`` because the committing slot still held the page. No slot owned
+       the pin, so the page was never demoted again, and a write to it as a zero page was
+       retried until the watchdog fired.
+     - hang
+     - The cache sets a ``MIG_PIN`` pin in stage 3 from the pipeline's pin input, as for a
+       host claim, so a pin is set only when the pipeline grants it. Assertions check that
+       a pinned page has a live slot, that only that slot unpins it, and that no slot
+       releases with its pin set.
+     - metadata cache unit: ``pin_refused`` and the random tests, which refuse pins in
+       stage 3; top: ``demote_repin`` (seed 1 reaches the window and fails without the
+       fix)

@@ -178,12 +178,6 @@ was added, and the other rows were not run again.
   metadata cache entry and the pointer caches of the allocator.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
-- A policy pin can leak. The cache sets the pin of a `MIG_PIN` that hits in stage 2, but
-  the pipeline answers `PIN_NO` in stage 3 when another slot still holds the page, for
-  example a demotion offered again from a stale DRAM line one cycle after the first
-  demotion of the page committed. The slot then releases without an unpin, the page stays
-  pinned, and a later host write to it is retried for ever. No committed test hits the
-  window. It was seen in `demote_zero_pages` with a different timing of the cleaning walk.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
   and misses to that set keep evicting fresh fills. The random tests always progressed.
 - In the fatal state, up to three R beats and one B already queued at the host port are
