@@ -13,7 +13,7 @@ export FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab size mutants coverage model formal formal-sim synth synth-timing pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab size mutants coverage model formal formal-sim synth synth-timing gl pnr clean
 
 all: lint test elab mutants coverage formal
 
@@ -93,6 +93,20 @@ synth:
 
 synth-timing:
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(abspath scripts/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
+
+# the synthesized netlist from unknown state through reset, in Icarus
+GL_NETLIST ?= $(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
+GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_TIMEOUT ?= 3600
+
+gl:
+	@if [ ! -f $(GL_NETLIST) ]; then echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; fi
+	mkdir -p $(BUILD)/gl
+	iverilog -g2012 -o $(BUILD)/gl/bic_gl.vvp -s bic_gl_tb dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
+	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(BUILD)/gl/compile.log 2>&1 || \
+	  { tail -20 $(BUILD)/gl/compile.log; exit 1; }
+	timeout $(GL_TIMEOUT) vvp -n $(BUILD)/gl/bic_gl.vvp | tee $(BUILD)/gl/gl.log
+	grep -q "^GL PASS" $(BUILD)/gl/gl.log
 
 pnr:
 	mkdir -p $(SYN_DIR)

@@ -406,12 +406,13 @@ Size by unit
 ------------
 
 The table gives the ASAP7 cells, flops and RAM macros of each unit of ``bic_top``, with
-everything below it, from the synthesis report of ``make synth SYNTH_HIERARCHICAL=1``. It
-was run on the tree before the AR ingress register, the write stream split and the shared
-memory port split were added, which change the host port and the memory port by a few
-hundred flops. The whole block came to 480,470 cells (81,041 um2) with a worst setup slack
-of +944.6 ps before placement. ``make size`` gives the same split for the current tree in
-generic gates, without technology mapping.
+everything below it, and the worst setup slack at the unit's flops, macros and outputs. It
+is printed by ``make synth SYNTH_HIERARCHICAL=1`` after synthesis, at the slow corner
+before placement, with the reset paths left out. A cell is counted in the unit whose
+instance name it carries. The combinational cells of the host port, decompressor,
+compressor and copy unit wrappers are flattened into ``bic_top`` and lose their names, so
+the top-level row holds them along with the glue of ``bic_top``. ``make size`` gives a
+similar split in generic gates, without technology mapping.
 
 .. list-table::
    :header-rows: 1
@@ -421,54 +422,138 @@ generic gates, without technology mapping.
      - Cells
      - Flops
      - Macros
+     - Setup slack (ps)
    * - host port
      - ``bic_host_port``
-     - 223,306
-     - 23,412
-     - 17
+     - 258,260
+     - 26,313
+     - 28
+     - 838.6
    * - metadata cache
      - ``bic_meta_cache``
-     - 120,515
-     - 19,324
+     - 123,091
+     - 19,333
      - 28
+     - 1,460.4
    * - space allocator
      - ``bic_alloc``
-     - 66,745
+     - 66,354
      - 7,071
      - 0
+     - 1,516.0
    * - memory port
      - ``bic_mem_port``
-     - 40,012
-     - 6,274
+     - 40,713
+     - 6,342
      - 0
+     - 1,147.6
    * - register block
      - ``bic_csr``
-     - 23,557
-     - 2,868
+     - 22,007
+     - 2,706
      - 0
+     - 1,032.9
    * - migration engine
      - ``bic_migrate``
-     - 6,296
-     - 790
+     - 27,594
+     - 2,176
      - 0
+     - 1,209.7
+   * - copy unit
+     - ``bic_mig_copy``
+     - 2,140
+     - 454
+     - 12
+     - 1,577.2
+   * - policy unit
+     - ``bic_policy``
+     - 82,174
+     - 11,506
+     - 0
+     - 1,620.2
+   * - LZ4 decompressor
+     - ``bic_lz4_dec``
+     - 369,918
+     - 45,528
+     - 20
+     - 2.4
+   * - LZ4 compressor
+     - ``bic_lz4_enc``
+     - 95,119
+     - 6,010
+     - 52
+     - 1,738.1
+   * - top-level logic
+     - ``bic_top``
+     - 1,842
+     - 0
+     - 0
+     - 1,477.7
    * - whole block
      - ``bic_top``
-     - 480,470
-     - 59,739
-     - 45
+     - 1,089,212
+     - 127,439
+     - 140
+     - 2.4
 
-The host port is large because of the hazard table (99,277 generic gates). It keeps the
-page, line range, direction and age of all 128 tags in flops and compares each of them
-with every request in stage 1, and every field has its own write multiplexer. The read half adds its
-64-entry tag table, which is read at several tags in every cycle.
+The block uses 140 macros, all for RAM wrappers over 4,096 bits.
 
-Each of the six allocator pools caches 32 pointers of 27 bits in flops. A refill writes 16
-of them at once from a memory line and allocation reads one at a moving position, so
-before mapping 20,431 of the 23,586 gates of a pool are multiplexers on 864 flop bits.
+.. list-table::
+   :header-rows: 1
 
-The metadata cache holds the valid, dirty, pin and pending bits of all 2,048 entries in
-flops (about 12,700 bits in the cache module alone). A lookup reads the bits of one set
-of 512 through wide multiplexers, which account for 30,928 generic gates.
+   * - Array
+     - Macro
+     - Count
+   * - host read and write buffers
+     - ``fakeregfile_128x64``
+     - 17
+   * - host cold read queue and records
+     - ``fakeregfile_64x64``
+     - 11
+   * - metadata cache entries
+     - ``fakeram_256x128``
+     - 8
+   * - metadata cache tags
+     - ``fakeram_512x8``
+     - 12
+   * - metadata cache hotness fields
+     - ``fakeregfile_128x64``
+     - 8
+   * - decompressor host input buffer
+     - ``fakeregfile_64x64``
+     - 8
+   * - decompressor promotion input buffer
+     - ``fakeregfile_32x46``
+     - 12
+   * - compressor block buffer
+     - ``fakeregfile_32x46``
+     - 36
+   * - compressor hash banks
+     - ``fakeregfile_128x64``
+     - 8
+   * - compressor staging buffer
+     - ``fakeregfile_128x64``
+     - 8
+   * - copy unit promotion buffer
+     - ``fakeregfile_32x46``
+     - 12
+
+The decompressor is the largest unit because its two 1 KB history contexts sit in flops,
+once for each of the two read ports, as 32 banks of 1,024 bits (179,104 cells and 33,024
+flops). Its two run queues add 74,549 cells and the executor 47,121. The worst path of
+the block starts at the read pointer of one context's run queue, selects the four head
+runs, packs them into the output window in the planner and ends at the run count of the
+other context.
+
+The host port is large because of the hazard table (149,019 cells, 9,153 flops). It keeps
+the page, line range, direction and age of all 128 tags in flops and compares each of
+them with every request in stage 1, and every field has its own write multiplexer.
+
+The candidate table of the policy unit holds its 256 entries in flops (65,322 cells and
+10,450 flops). Each of the six allocator pools caches 32 pointers of 27 bits in flops, and
+a refill writes 16 of them at once, so a pool comes to about 9,500 cells. The metadata
+cache holds the valid, dirty, pin and pending bits of all 2,048 entries in flops, which
+make up most of the 12,831 flops of the cache module itself.
 
 Cold tier connections
 ---------------------

@@ -1,7 +1,42 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# no input may reach an output in the same cycle, reset included
+# top-level instance of a cell or pin name, or the block itself for glue logic
+proc unit_of {name} {
+  if {[regexp {^\\?(u_[A-Za-z0-9_]+)} $name match unit]} {
+    return $unit
+  }
+  return $::env(DESIGN_NAME)
+}
+
+# cells, flops and macros per unit
+set sizes [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  set unit [unit_of [$inst getName]]
+  set master [$inst getMaster]
+  dict incr sizes "$unit cells"
+  if {[$master isBlock]} {
+    dict incr sizes "$unit macros"
+  } elseif {[string match "DFF*" [$master getName]]} {
+    dict incr sizes "$unit flops"
+  }
+}
+set units [lsort -unique [lmap key [dict keys $sizes] {lindex $key 0}]]
+puts "size by unit"
+puts [format "%-16s %10s %8s %7s" unit cells flops macros]
+set totals {0 0 0}
+foreach unit $units {
+  set row {}
+  foreach kind {cells flops macros} {
+    lappend row [expr {[dict exists $sizes "$unit $kind"] ? [dict get $sizes "$unit $kind"] : 0}]
+  }
+  puts [format "%-16s %10d %8d %7d" $unit {*}$row]
+  set totals [lmap total $totals count $row {expr {$total + $count}}]
+}
+puts [format "%-16s %10d %8d %7d" total {*}$totals]
+
+# no input may reach an output in the same cycle, reset included; inside the block a unit
+# may have such paths, so they fail only the top
 set io_paths [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
   -path_delay max -group_path_count 100 -endpoint_path_count 1]
 if {[llength $io_paths] > 0} {
@@ -9,10 +44,13 @@ if {[llength $io_paths] > 0} {
   report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max \
     -group_path_count 100 -endpoint_path_count 1 -format end -digits 1
   report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_delay max -digits 1
-  puts "SYNTH TIMING FAIL: [llength $io_paths] outputs reached combinationally from an input"
-  exit 1
+  if {$::env(DESIGN_NAME) eq "bic_top"} {
+    puts "SYNTH TIMING FAIL: [llength $io_paths] outputs reached combinationally from an input"
+    exit 1
+  }
+} else {
+  puts "no combinational path from an input to an output"
 }
-puts "no combinational path from an input to an output"
 
 # reset has no buffer tree before placement, so its paths are left out of this report only
 set_false_path -from [get_ports i_rst_n]
@@ -22,3 +60,20 @@ report_checks -path_delay max -group_path_count 30 -fields {slew capacitance fan
 report_checks -path_delay max -group_path_count 100 -sort_by_slack -format end -digits 1
 report_worst_slack -max -digits 1
 report_tns -max -digits 1
+
+# worst setup slack at the flops, macros and outputs of each unit
+set worst [dict create]
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {$slack eq "INF" || $slack eq ""} {
+    continue
+  }
+  set unit [unit_of [get_full_name $pin]]
+  if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+    dict set worst $unit $slack
+  }
+}
+puts "worst setup slack by unit (ps)"
+foreach unit [lsort [dict keys $worst]] {
+  puts [format "%-16s %8.1f" $unit [dict get $worst $unit]]
+}

@@ -87,8 +87,9 @@ listed in `dv/tests/known_issues.txt` run and are reported without failing the t
 `make coverage` runs the top-level tests again on a coverage build and prints line and
 branch coverage of `rtl/` per folder, and `make formal` runs the SymbiYosys proofs and the
 same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
-`make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, and
-`make pnr` runs the whole flow.
+`make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, `make gl`
+starts the synthesized netlist from unknown state in Icarus Verilog, and `make pnr` runs
+the whole flow.
 
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Icarus Verilog 13 and
 Verible come with the machine image. liblz4 comes from Debian's `liblz4-dev` and rumur
@@ -127,19 +128,30 @@ from Debian's `rumur`.
 | decompressor output rate per block, from last input beat to last line | 16 B per cycle | 13.4 to 14.2 (12.4 on bare 4-byte matches) | `make test` (unit lz4_dec) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | +945 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| cells, flops, area of `bic_top` | reported | 480,470 cells, 59,739 flops, 81,041 um2 | `make synth SYNTH_HIERARCHICAL=1` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | +2.4 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| cells, flops, area of `bic_top` | reported | 1,089,212 cells, 127,439 flops, 140 macros, 170,320 um2 | `make synth SYNTH_HIERARCHICAL=1` |
+| control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
 | planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 91.3% (82.6% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
-The synthesis figures come from an earlier tree of the block
-(without the LZ4 units, the policy unit, the copy unit and the port changes), with every
-RAM over 4,096 bits on ASAP7 macros. They were taken before placement on data pins only.
-The cold tier has not been synthesized inside `bic_top`. The compressor alone synthesized
-to 96,110 cells with +1,582 ps before placement, and the copy unit alone to 3,332 cells with
-+1,698 ps, in runs of the same flow on their own file lists.
+The synthesis figures come from `make synth SYNTH_HIERARCHICAL=1` on the whole block as
+it stands, in the stock OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk`
+and `syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro. Setup was timed
+at the slow corner before placement, on data pins only, because the reset has no buffer
+tree until placement. No input reaches an output combinationally. The worst path runs
+from the run queue of one decompressor context through the window planner into the run
+count of the other context. Every other unit has at least 838 ps of slack. The hold
+check, the fast corner and the layout were not run.
+
+`make gl` compiles the netlist of that run with the ASAP7 cell models and the macro models
+in `dv/macros` in Icarus Verilog 13. It starts from unknown state, holds reset for 16
+cycles, reads the `ID` register in the first cycle after reset and runs 64 more cycles
+with the ports idle. Every READY, VALID, `o_host_rlast`, `o_mem_wlast`, `o_irq` and the
+APB `pready` and `pslverr` must be known from the first reset edge on, and every READY,
+VALID, `o_irq` and `pready` must be low during reset. It passed, taking about 4 minutes
+and 11 GB of memory, most of both to compile the netlist.
 
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
 rate counts every cycle from the last input beat of a block to its last output line.
@@ -168,13 +180,9 @@ rate counts every cycle from the last input beat of a block to its last output l
   pools refill while one refill read waits for the memory port. M27 and M36 are waived
   with their reasons in `dv/mutants/waived.txt`.
 - Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
-- Timing has been checked only before placement and only on the hot-tier block before
-  this round of work. The full block with the cold tier has not been synthesized, the
-  gate-level check from unknown state has not been run on the new ports, and the layout
-  (`make pnr`) has not been run. The decompressor synthesized alone before its promotion
-  urgency input was registered had a worst setup slack of -52 ps before placement, on a
-  path from that input through the window planner. The registered version has not been
-  synthesized.
+- Timing has been checked only before placement. The decompressor's window planner has
+  +2.4 ps of setup slack there, which leaves no margin for wires, and the layout
+  (`make pnr`) has not been run. The synthesized netlist has not run a top-level test.
 - The three largest units keep their state in flops: the hazard table of the host port
   (128 entries compared with every request), the per-entry state bits of the metadata
   cache and the pointer caches of the allocator. None of them has been moved into RAM.
