@@ -182,7 +182,10 @@ rate counts every cycle from the last input beat of a block to its last output l
 - Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
 - Timing has been checked only before placement. The decompressor's window planner has
   +2.4 ps of setup slack there, which leaves no margin for wires, and the layout
-  (`make pnr`) has not been run. The synthesized netlist has not run a top-level test.
+  (`make pnr`) has not been run. Holding the run queue heads in flops was tried and gave
+  -46.3 ps in a synthesis of the decompressor alone, because the late pop then steers the
+  head multiplexer, so it was taken back. The synthesized netlist has not run a top-level
+  test.
 - The three largest units keep their state in flops: the hazard table of the host port
   (128 entries compared with every request), the per-entry state bits of the metadata
   cache and the pointer caches of the allocator. None of them has been moved into RAM.
