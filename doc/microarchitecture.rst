@@ -412,7 +412,9 @@ before placement, with the reset paths left out. A cell is counted in the unit w
 instance name it carries. The combinational cells of the host port, decompressor,
 compressor and copy unit wrappers are flattened into ``bic_top`` and lose their names, so
 the top-level row holds them along with the glue of ``bic_top``. ``make size`` gives a
-similar split in generic gates, without technology mapping.
+similar split in generic gates, without technology mapping. The run was made before the
+run queues of the decompressor held their read position one-hot, which was synthesized
+only in the decompressor alone (351,591 cells, +71.5 ps).
 
 .. list-table::
    :header-rows: 1
@@ -541,7 +543,7 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
 The decompressor is the largest unit because its two 1 KB history contexts sit in flops,
 once for each of the two read ports, as 32 banks of 1,024 bits (179,104 cells and 33,024
 flops). Its two run queues add 74,549 cells and the executor 47,121. The worst path of
-the block starts at the read pointer of one context's run queue, selects the four head
+the block starts at the read position of one context's run queue, selects the four head
 runs, packs them into the output window in the planner and ends at the run count of the
 other context.
 

@@ -18,17 +18,17 @@ module bic_lz4_dec_runq
 
   run_t [  DEPTH-1:0] entry_r;
   logic [  PTR_W-1:0] write_ptr_r;
-  logic [  PTR_W-1:0] read_ptr_r;
   logic [COUNT_W-1:0] count_r;
+  logic [  DEPTH-1:0] read_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_ptr_r <= '0;
-      read_ptr_r <= '0;
+      read_sel_r <= DEPTH'(1);
       count_r <= '0;
     end else begin
       write_ptr_r <= write_ptr_r + PTR_W'(i_push);
-      read_ptr_r <= read_ptr_r + PTR_W'(i_pop);
+      read_sel_r <= (read_sel_r << i_pop) | (read_sel_r >> (DEPTH - 32'(i_pop)));
       count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
     end
   end
@@ -41,9 +41,16 @@ module bic_lz4_dec_runq
     end
   end
 
+  // the read position is held one-hot, so the head select is an and-or of the entries
+  // rather than a wide multiplexer behind a heavily loaded pointer
   always_comb begin
+    o_heads = '0;
     for (int k = 0; k < RUNS; k++) begin
-      o_heads[k] = entry_r[read_ptr_r+PTR_W'(k)];
+      for (int i = 0; i < DEPTH; i++) begin
+        if (read_sel_r[(i+DEPTH-k)%DEPTH]) begin
+          o_heads[k] = o_heads[k] | entry_r[i];
+        end
+      end
     end
   end
 
@@ -59,6 +66,9 @@ module bic_lz4_dec_runq
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
   else $error("bic_lz4_dec_runq: count past depth");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(read_sel_r))
+  else $error("bic_lz4_dec_runq: read select not one-hot");
 `endif
 
 endmodule

@@ -143,7 +143,10 @@ at the slow corner before placement, on data pins only, because the reset has no
 tree until placement. No input reaches an output combinationally. The worst path runs
 from the run queue of one decompressor context through the window planner into the run
 count of the other context. Every other unit has at least 838 ps of slack. The hold
-check, the fast corner and the layout were not run.
+check, the fast corner and the layout were not run. This run and the gate-level check
+below were made on the tree before the run queues of the decompressor held their read
+position one-hot. That change was synthesized only in the decompressor alone, which came
+to 351,591 cells with +71.5 ps.
 
 `make gl` compiles the netlist of that run with the ASAP7 cell models and the macro models
 in `dv/macros` in Icarus Verilog 13. It starts from unknown state, holds reset for 16
@@ -180,12 +183,13 @@ rate counts every cycle from the last input beat of a block to its last output l
   pools refill while one refill read waits for the memory port. M27 and M36 are waived
   with their reasons in `dv/mutants/waived.txt`.
 - Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
-- Timing has been checked only before placement. The decompressor's window planner has
-  +2.4 ps of setup slack there, which leaves no margin for wires, and the layout
+- Timing has been checked only before placement. The decompressor's window planner had
+  +2.4 ps of setup slack in the whole block, and +71.5 ps in the decompressor alone after
+  its run queues took a one-hot read position. Either leaves little margin for wires. The
+  whole block has not been synthesized again since that change, and the layout
   (`make pnr`) has not been run. Holding the run queue heads in flops was tried and gave
-  -46.3 ps in a synthesis of the decompressor alone, because the late pop then steers the
-  head multiplexer, so it was taken back. The synthesized netlist has not run a top-level
-  test.
+  -46.3 ps in the decompressor alone, because the late pop then steers the head
+  multiplexer, so it was taken back. The synthesized netlist has not run a top-level test.
 - The three largest units keep their state in flops: the hazard table of the host port
   (128 entries compared with every request), the per-entry state bits of the metadata
   cache and the pointer caches of the allocator. None of them has been moved into RAM.
