@@ -136,9 +136,9 @@ from Debian's `rumur`.
 | branch coverage of `rtl/`, top-level tests | at least 90% | 93.8% (86.2% to 100% per folder) | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
-The synthesis figures come from `make synth SYNTH_HIERARCHICAL=1` on the whole block as
-it stands, in the stock OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk`
-and `syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro. Setup was timed
+The synthesis figures come from `make synth SYNTH_HIERARCHICAL=1` on the whole block, in
+the stock OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk` and
+`syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro. Setup was timed
 at the slow corner before placement, on data pins only, because the reset has no buffer
 tree until placement. No input reaches an output combinationally. The worst path runs
 from the run queue of one decompressor context through the window planner into the run
