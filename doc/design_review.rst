@@ -140,7 +140,7 @@ Budgets
      - target missed
      - A 2 KB ping-pong block buffer and hash valid bits in flops.
      - compressor unit: input rate over back-to-back pages of each corpus and of dense
-       sequences, checked at 8.0 bytes per cycle
+       sequences, checked at 8.0 bytes per cycle; top: ``demote_enc_rate``
    * - B3
      - A raw block starting at extent byte 300 covers 17 beats and can never fit a 16-beat
        input slot, and a 3 KB extent at 0xA00 crosses a DRAM 4 KB boundary.
@@ -249,7 +249,8 @@ Ports and structure
        reset while WVALID was low.
      - unknown output
      - LAST is masked with WVALID.
-     - gate-level check from X, not yet run
+     - ``make gl`` (the synthesized netlist in Icarus Verilog from unknown state; run on
+       the netlist of an earlier tree of this design)
    * - P3
      - Hot writes a few cycles apart lost the first-beat prefetch for every write after
        the first, because the prefetch hint left its queue a cycle after the grant, and
