@@ -86,8 +86,8 @@ This is the test command that CI runs, after `.ci/run` has installed the package
 `make test` prints every measurement and ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
 `make coverage` runs the top-level tests again on a coverage build and prints line and
-branch coverage of `rtl/` per folder and the bins hit of every cover point of the test plan, and `make formal` runs the SymbiYosys proofs and the
-same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
+branch coverage of `rtl/` per folder and the bins hit of every cover point of the test
+plan, and `make formal` runs the SymbiYosys proofs and the same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
 `make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, `make gl`
 starts the synthesized netlist from unknown state in Icarus Verilog, and `make pnr` runs
 the whole flow.
@@ -166,10 +166,10 @@ was added, and the other rows were not run again.
 
 ## Known issues
 
-- `demote_small_hot` expects OKAY for writes that promote pages back with only 16 frames,
-  where the block may refuse a promotion with SLVERR because no frame is free. The test
-  passes on its seed since dirty entries reach the scanner, but its expectation has not
-  been checked against the free count.
+- `demote_watermarks` seed 1 hung on the tree before the metadata cache changes of this
+  landing: a one-line write to a cold page in a 3 KB extent got no B and no memory request
+  for the page was issued. It has passed on seeds 1 to 5 since, but the cause was not
+  traced. A leaked policy pin (review finding P6, now fixed) gives the same symptom.
 - The decompressor produces 12.4 bytes per cycle on a block of bare 4-byte matches against
   16, because two matches in one window often need the same history bank of both read
   ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
@@ -178,7 +178,6 @@ was added, and the other rows were not run again.
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
 - Planted faults M27 and M36 are waived with their reasons in `dv/mutants/waived.txt`.
-- Statistics counters 15 to 18 count 64-byte units, and no top-level test checks them yet.
 - Timing has been checked only before placement. The decompressor's window planner had
   +2.4 ps of setup slack in the whole block, and +71.5 ps in the decompressor alone after
   its run queues took a one-hot read position. Either leaves little margin for wires. The
@@ -186,9 +185,13 @@ was added, and the other rows were not run again.
   (`make pnr`) has not been run. Holding the run queue heads in flops was tried and gave
   -46.3 ps in the decompressor alone, because the late pop then steers the head
   multiplexer, so it was taken back. The synthesized netlist has not run a top-level test.
-- The three largest units keep their state in flops: the hazard table of the host port
+- The block is far past the 40,000 cells at which layout goes unit by unit. The
+  decompressor is the largest unit (369,918 cells), because its two 1 KB history contexts
+  sit in flops once for each of its two read ports. The hazard table of the host port
   (128 entries compared with every request), the valid, dirty and pin bits of every
-  metadata cache entry and the pointer caches of the allocator.
+  metadata cache entry and the 256 entries of the policy unit's candidate table also stay
+  in flops. The allocator pools and the hazard table were reduced in this landing
+  (`make size`, figures in `doc/microarchitecture.rst`), but nothing was moved into RAM.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
