@@ -288,3 +288,32 @@ Ports and structure
      - metadata cache unit: ``pin_refused`` and the random tests, which refuse pins in
        stage 3; top: ``demote_repin`` (seed 1 reaches the window and fails without the
        fix)
+   * - P7
+     - A host write parks on a demotion during its commit drain, and its counted lookup
+       sets the written flag. The demotion finds the page over 3 KB and its commit writes
+       ``MIG`` incompressible and clears the flag. The write replays with a lookup that is
+       not counted, which did not set the flag, so the written page kept the mark.
+     - target missed
+     - Every host write hit sets the written flag and dirties the entry, whether or not
+       it counts. Only the count and the epoch stamp depend on the count flag.
+     - metadata cache unit: ``no_count`` and the random tests (the model clears the mark
+       on every write hit); the drain case itself is not reproduced at the top level
+   * - P8
+     - A page is cleaned, dirtied and evicted, so its second write-back waits for the B
+       of the first. With ENABLE clear and host traffic drained, INIT written between that
+       B and the second write's AW could clear the metadata line before the second write
+       lands.
+     - corruption
+     - None needed. A write-back slot that waits is busy, so the block is not idle and
+       INIT is refused until the last write-back has its B. The notes now say so.
+     - not tested directly; metadata cache unit: the walk's random tests check that one
+       page never has two write-backs in flight
+   * - P9
+     - A write to a zero or cold page waits for its migration while its first beat is held
+       for the memory port. A younger hot write is granted, and the port could pair its
+       AW with the held beat of the older write.
+     - corruption
+     - None needed. A held beat is offered only in the cycle of a grant with its own tag,
+       and a grant with another tag streams its burst from its first beat.
+     - top: ``zero_random``, ``hot_random`` and ``write_queue_latency`` mix parked and hot
+       writes and check every line; no test targets the case alone

@@ -167,7 +167,9 @@ registered state only. The write data path toward the memory port (grant queue, 
 prefetch and output queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2
 write to the stream (``o_next_write_valid``, ``o_next_write_tag``). A beat held for
 another write is replaced by that write's beat, and a grant for the replaced write in the
-same cycle takes its beat at once or else streams the burst from its first beat.
+same cycle takes its beat at once or else streams the burst from its first beat. A held beat
+is offered to the memory port only in the cycle of a grant with its own tag, so a beat left
+behind by a write that parks or fails is dropped when its tag is released.
 
 Metadata cache
 --------------
@@ -186,8 +188,9 @@ registers are in ``bic_meta_cache``. The stage 2 decision, the victim choice and
 3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets is in
 ``bic_meta_flush``.
 
-Each hotness field also holds a written flag, which a host write hit sets and a fill or a
-migration commit clears. The entry RAM cannot be written in the cycle of a host hit, so
+Each hotness field also holds a written flag, which every host write hit sets (a replay
+that is not counted too, which also dirties the entry) and a fill or a migration commit
+clears. The entry RAM cannot be written in the cycle of a host hit, so
 stage 3 and the write-back path present ``MIG`` incompressible as none while the flag is
 set.
 
@@ -199,7 +202,8 @@ only while two write-back slots are free, because the op in stage 2 may take one
 dirty victim. An entry cleaned this way can be dirtied and written back again before the
 first write has its B. ``bic_meta_wb`` therefore records, for each slot, the older slots of
 the same page and holds its request until all of them have their B, because the memory
-port may reorder two writes to one address.
+port may reorder two writes to one address. A slot waiting this way is busy, so the
+block is not idle and INIT or FLUSH is refused until the last write-back has its B.
 
 Memory port
 -----------

@@ -323,7 +323,7 @@ module bic_meta_decide
         o_next_pin[victim_way] = 1'b0;
         o_next_pin_host[victim_way] = 1'b0;
       end
-      if (host_update || mig_write) begin
+      if (host_update || host_write || mig_write) begin
         o_next_dirty = o_next_dirty | hit_vector;
       end
       if (unpin) begin
@@ -358,7 +358,8 @@ module bic_meta_decide
   assign sel_hot = i_hot_row[s2_sel_way][HOT_W-1:0];
   assign sel_epoch = i_hot_row[s2_sel_way][WRITTEN_BIT-1:HOT_W];
   assign sel_written = i_hot_row[s2_sel_way][WRITTEN_BIT];
-  assign host_write = host_update && (i_op == OP_HOST_WRITE);
+  // every host write hit marks the entry written, a replayed write that is not counted too
+  assign host_write = (status == MC_HIT) && (i_op == OP_HOST_WRITE);
 
   // decay every way ahead of the way select
   always_comb begin
@@ -380,11 +381,13 @@ module bic_meta_decide
   always_comb begin
     o_hot_write = 1'b0;
     o_hot_row   = i_hot_row;
-    if (i_s2_req && host_update) begin
+    if (i_s2_req && (host_update || host_write)) begin
       o_hot_write = 1'b1;
       for (int w = 0; w < META_WAYS; w++) begin
         if (hit_vector[w]) begin
-          o_hot_row[w] = {i_hot_row[w][WRITTEN_BIT] || host_write, i_epoch, way_new_hot[w]};
+          o_hot_row[w] = host_update ?
+              {i_hot_row[w][WRITTEN_BIT] || host_write, i_epoch, way_new_hot[w]} :
+              {1'b1, i_hot_row[w][WRITTEN_BIT-1:0]};
         end
       end
     end else if (i_s2_req && mig_write) begin
@@ -522,8 +525,9 @@ module bic_meta_decide
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_s2_req && is_host_op && hit && !hit_bad && !i_count |->
-      !o_hot_write && (o_next_dirty == i_row_dirty))
-  else $error("bic_meta_decide: a lookup that does not count changed the hotness or dirty bit");
+      (i_op == OP_HOST_WRITE) ? (o_hot_row[hit_way][WRITTEN_BIT-1:0] ==
+      i_hot_row[hit_way][WRITTEN_BIT-1:0]) : (!o_hot_write && (o_next_dirty == i_row_dirty)))
+  else $error("bic_meta_decide: a lookup that does not count changed the hotness");
 `endif
 
 endmodule

@@ -367,18 +367,18 @@ module tb_meta_cache;
         if (model_evicted[o.page]) fail($sformatf("hit on page %0h after its write-back", o.page));
         case (o.op)
           OP_HOST_READ, OP_HOST_WRITE: begin
-            // a lookup that does not count returns the stored count and leaves the entry clean
+            // a lookup that does not count returns the stored count, and only a write dirties it
             expected = model[o.page];
             if (o.count) begin
               expected = hot_update(model[o.page], epoch_history[(o.issue_cycle+1)%EPOCH_HISTORY]);
-              // a write clears the incompressible mark
-              if (o.op == OP_HOST_WRITE && expected.mig == MIG_INCOMPRESSIBLE) expected.mig = MIG_NONE;
             end
+            // every write hit clears the incompressible mark
+            if (o.op == OP_HOST_WRITE && expected.mig == MIG_INCOMPRESSIBLE) expected.mig = MIG_NONE;
             if (rsp.entry !== expected) begin
               fail($sformatf("page %0h entry %h expected %h", o.page, rsp.entry, expected));
             end
             model_update(o.page, expected);
-            if (o.count) model_dirty[o.page] = 1;
+            if (o.count || o.op == OP_HOST_WRITE) model_dirty[o.page] = 1;
             if (rsp.pin_ok) begin
               if (model_pin[o.page] != 0 || pins_in_set(set, 0) >= HOST_PIN_MAX) begin
                 fail($sformatf("pin_ok on page %0h beyond the limits", o.page));
@@ -1114,13 +1114,18 @@ module tb_meta_cache;
     set_entry(page, e);
     model_pin[page] = 0;
     enqueue(OP_HOST_READ, page, 0, '0, 0);
-    enqueue(OP_HOST_WRITE, page, 0, '0, 0);
     enqueue(OP_HOST_READ, page, 0, '0, 0);
     drain("no count");
     if (model[page].hot != 6'd40 || model[page].epoch != 16'd100) fail("count or stamp changed");
     wb_before = expect_wb;
     do_flush();
-    if (expect_wb != wb_before) fail("a lookup that does not count dirtied the entry");
+    if (expect_wb != wb_before) fail("a read that does not count dirtied the entry");
+
+    // a write that does not count dirties the entry for its written flag only
+    enqueue(OP_HOST_WRITE, page, 0, '0, 0);
+    drain("no count write");
+    if (model[page].hot != 6'd40 || model[page].epoch != 16'd100) fail("count or stamp changed by a write");
+    do_flush();
     enqueue(OP_HOST_READ, page);
     drain("count after");
     if (model[page].hot != 6'd11 || model[page].epoch != 16'd102) fail("stamp moved by a lookup that does not count");
