@@ -129,12 +129,13 @@ from Debian's `rumur`.
 | decompressor output rate per block, from last input beat to last line | 16 B per cycle | 13.4 to 14.2 (12.4 on bare 4-byte matches) | `make test` (unit lz4_dec) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
+| compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +2.4 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 1,089,212 cells, 127,439 flops, 140 macros, 170,320 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
-| planted faults | killed, at most two waived | 36 rows: 34 killed, 2 waived | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 95.0% (91.1% to 100% per folder) | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 96.0% (89.6% to 100% per folder) | `make coverage` |
+| planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 95.4% (91.2% to 100% per folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 97.0% (93.7% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
@@ -161,8 +162,9 @@ and 11 GB of memory, most of both to compile the netlist.
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
 rate counts every cycle from the last input beat of a block to its last output line.
 
-The planted fault M08 was run alone (`scripts/mutants.sh one M08`) after `refill_ar_held`
-was added, and the other rows were not run again.
+The planted faults were run with `make mutants` on the tree of this landing before its
+last change to the metadata cache, and rows M01, M02, M03 and M05 of that cache were run
+again alone afterwards (`scripts/mutants.sh one`).
 
 ## Known issues
 
@@ -199,6 +201,7 @@ was added, and the other rows were not run again.
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- Branch coverage of `rtl/alloc` (89.6%, 233 of 260) misses 90%, although the totals pass.
-  Coverage counts every instance on its own, and the misses are branches that some of the
-  six pool instances never take.
+- Planted fault M23 (the write stream's grant order queue) survives. Since the pipeline
+  names its stage 2 write to the write stream, the order queue only chooses a beat that is
+  replaced before any grant needs it, so the fault looks equivalent. No eqy or mcy proof
+  was run, and two rows are already waived.
