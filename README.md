@@ -198,6 +198,8 @@ again alone afterwards (`scripts/mutants.sh one`).
   unbounded allocator proof did not close in 23 minutes.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
   and misses to that set keep evicting fresh fills. The random tests always progressed.
+- The specification does not define an APB access whose `PADDR` bits 1:0 are not zero,
+  and no test makes one.
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
