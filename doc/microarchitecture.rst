@@ -443,9 +443,9 @@ before placement, with the reset paths left out. A cell is counted in the unit w
 instance name it carries. The combinational cells of the host port, decompressor,
 compressor and copy unit wrappers are flattened into ``bic_top`` and lose their names, so
 the top-level row holds them along with the glue of ``bic_top``. ``make size`` gives a
-similar split in generic gates, without technology mapping. The run was made before the
-run queues of the decompressor held their read position one-hot, which was synthesized
-only in the decompressor alone (351,591 cells, +71.5 ps).
+similar split in generic gates, without technology mapping. The run was made on the tree
+of this design before its last change to the written flag of the metadata cache, which
+adds no flops.
 
 .. list-table::
    :header-rows: 1
@@ -458,76 +458,76 @@ only in the decompressor alone (351,591 cells, +71.5 ps).
      - Setup slack (ps)
    * - host port
      - ``bic_host_port``
-     - 258,260
-     - 26,313
+     - 222,319
+     - 26,327
      - 28
-     - 838.6
+     - 817.4
    * - metadata cache
      - ``bic_meta_cache``
-     - 123,091
-     - 19,333
+     - 107,893
+     - 15,503
      - 28
-     - 1,460.4
+     - 1,595.7
    * - space allocator
      - ``bic_alloc``
-     - 66,354
+     - 65,730
      - 7,071
      - 0
-     - 1,516.0
+     - 1,472.5
    * - memory port
      - ``bic_mem_port``
-     - 40,713
+     - 41,846
      - 6,342
      - 0
-     - 1,147.6
+     - 1,204.9
    * - register block
      - ``bic_csr``
-     - 22,007
+     - 21,808
      - 2,706
      - 0
-     - 1,032.9
+     - 1,297.9
    * - migration engine
      - ``bic_migrate``
-     - 27,594
-     - 2,176
+     - 28,202
+     - 2,171
      - 0
-     - 1,209.7
+     - 960.4
    * - copy unit
      - ``bic_mig_copy``
-     - 2,140
+     - 2,143
      - 454
      - 12
-     - 1,577.2
+     - 1,678.8
    * - policy unit
      - ``bic_policy``
-     - 82,174
+     - 82,318
      - 11,506
      - 0
-     - 1,620.2
+     - 1,648.0
    * - LZ4 decompressor
      - ``bic_lz4_dec``
-     - 369,918
-     - 45,528
+     - 352,071
+     - 45,552
      - 20
-     - 2.4
+     - 131.3
    * - LZ4 compressor
      - ``bic_lz4_enc``
-     - 95,119
-     - 6,010
+     - 94,896
+     - 6,008
      - 52
-     - 1,738.1
+     - 1,708.4
    * - top-level logic
      - ``bic_top``
-     - 1,842
+     - 1,847
      - 0
      - 0
-     - 1,477.7
+     - 1,488.4
    * - whole block
      - ``bic_top``
-     - 1,089,212
-     - 127,439
+     - 1,021,073
+     - 123,640
      - 140
-     - 2.4
+     - 131.3
 
 The block uses 140 macros, all for RAM wrappers over 4,096 bits.
 
@@ -573,10 +573,10 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
 
 The decompressor is the largest unit because its two 1 KB history contexts sit in flops,
 once for each of the two read ports, as 32 banks of 1,024 bits (179,104 cells and 33,024
-flops). Its two run queues add 74,549 cells and the executor 47,121. The worst path of
-the block starts at the read position of one context's run queue, selects the four head
-runs, packs them into the output window in the planner and ends at the run count of the
-other context.
+flops). Its two run queues add 74,549 cells and the executor 47,121 (figures of the
+earlier run). The worst path of the block starts at the read pointer of one context's
+block information queue and ends at the one-hot read position of the same context's run
+queue.
 
 The candidate table of the policy unit holds its 256 entries in flops (65,322 cells and
 10,450 flops).

@@ -130,8 +130,8 @@ from Debian's `rumur`.
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | +2.4 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| cells, flops, area of `bic_top` | reported | 1,089,212 cells, 127,439 flops, 140 macros, 170,320 um2 | `make synth SYNTH_HIERARCHICAL=1` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | +131.3 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| cells, flops, area of `bic_top` | reported | 1,021,073 cells, 123,640 flops, 140 macros, 163,771 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
 | planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 95.4% (91.2% to 100% per folder) | `make coverage` |
@@ -144,14 +144,14 @@ the stock OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk` and
 `syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro. Setup was timed
 at the slow corner before placement, on data pins only, because the reset has no buffer
 tree until placement. No input reaches an output combinationally. The worst path runs
-from the run queue of one decompressor context through the window planner into the run
-count of the other context. Every other unit has at least 838 ps of slack. The hold
-check, the fast corner and the layout were not run. This run and the gate-level check
-below were made on the tree before the run queues of the decompressor held their read
-position one-hot. That change was synthesized only in the decompressor alone, which came
-to 351,591 cells with +71.5 ps.
+in the decompressor, from the read pointer of one context's block information queue to
+the read position of the same context's run queue. Every other unit has at least 817 ps of slack. The hold
+check, the fast corner and the layout were not run. The run was made on the tree of this
+landing before its last change to the written flag of the metadata cache, which adds no
+flops.
 
-`make gl` compiles the netlist of that run with the ASAP7 cell models and the macro models
+`make gl` compiles the netlist of an earlier run (1,089,212 cells and +2.4 ps, before the
+run queues of the decompressor held their read position one-hot) with the ASAP7 cell models and the macro models
 in `dv/macros` in Icarus Verilog 13. It starts from unknown state, holds reset for 16
 cycles, reads the `ID` register in the first cycle after reset and runs 64 more cycles
 with the ports idle. Every READY, VALID, `o_host_rlast`, `o_mem_wlast`, `o_irq` and the
@@ -180,15 +180,14 @@ again alone afterwards (`scripts/mutants.sh one`).
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
 - Planted faults M27 and M36 are waived with their reasons in `dv/mutants/waived.txt`.
-- Timing has been checked only before placement. The decompressor's window planner had
-  +2.4 ps of setup slack in the whole block, and +71.5 ps in the decompressor alone after
-  its run queues took a one-hot read position. Either leaves little margin for wires. The
-  whole block has not been synthesized again since that change, and the layout
-  (`make pnr`) has not been run. Holding the run queue heads in flops was tried and gave
+- Timing has been checked only before placement. The decompressor's window planner has
+  +131.3 ps of setup slack in the whole block, which leaves little margin for wires, and
+  the layout (`make pnr`) has not been run. `make gl` ran on the netlist of an earlier
+  tree. Holding the run queue heads in flops was tried and gave
   -46.3 ps in the decompressor alone, because the late pop then steers the head
   multiplexer, so it was taken back. The synthesized netlist has not run a top-level test.
 - The block is far past the 40,000 cells at which layout goes unit by unit. The
-  decompressor is the largest unit (369,918 cells), because its two 1 KB history contexts
+  decompressor is the largest unit (352,071 cells), because its two 1 KB history contexts
   sit in flops once for each of its two read ports. The hazard table of the host port
   (128 entries compared with every request), the valid, dirty and pin bits of every
   metadata cache entry and the 256 entries of the policy unit's candidate table also stay
