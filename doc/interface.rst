@@ -398,6 +398,12 @@ therefore at most ``128 + min(CAP.BEATS, 128) x (T / CAP_INTERVAL + 1)``. With
 is started, and the traffic of those already in flight is no longer limited, so they
 finish. Host traffic and migrations that a host write waits on are never limited.
 
+Host-class requests are always issued ahead of migration-class requests. Reads and writes
+are arbitrated apart. Migration-class requests that can issue in the same cycle are
+granted in rotation by source (the demotion scanner, the compressor, the promotion fetch
+and the copy writes), so a source that stays ready is passed over at most once by each
+other ready source before it is issued.
+
 Commands
 --------
 
