@@ -609,8 +609,8 @@ Cold-read targets
 The first data of a 64-byte cold read is counted from the AR handshake to the first R beat,
 after an earlier read of the page has filled its metadata entry. Each corpus is measured at
 lines 0, 15, 16, 31, 47 and 63, and the worst figure is printed against the target of 160
-cycles. The 4-byte match block and the reads with the cap dropped to zero miss the target
-and are listed as known issues.
+cycles. The 4-byte match block and the reads with the cap dropped to zero are held to the
+same target.
 
 .. list-table::
    :header-rows: 1
