@@ -28,6 +28,7 @@ rtl/meta/bic_meta_mshr.sv
 rtl/meta/bic_meta_wb.sv
 rtl/meta/bic_meta_fill.sv
 rtl/meta/bic_meta_flush.sv
+rtl/meta/bic_meta_store.sv
 rtl/meta/bic_meta_decide.sv
 rtl/meta/bic_meta_cache.sv
 rtl/mem/bic_mem_arb.sv

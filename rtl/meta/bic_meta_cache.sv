@@ -46,8 +46,6 @@ module bic_meta_cache
   localparam int WB_W = $clog2(WB_SLOTS);
   localparam int WB_COUNT_W = $clog2(WB_SLOTS + 1);
   localparam int FIELD_W = HOT_W + EPOCH_W + 1;
-  localparam int TAG_WORD_W = META_TAG_W + 1;
-  localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
 
   typedef enum logic [1:0] {
     KIND_NONE  = 2'd0,
@@ -56,27 +54,13 @@ module bic_meta_cache
     KIND_FLUSH = 2'd3
   } kind_e;
 
-  function automatic logic [PIN_COUNT_W-1:0] ones(input logic [META_WAYS-1:0] vector);
-    logic [PIN_COUNT_W-1:0] count;
-    count = '0;
-    for (int w = 0; w < META_WAYS; w++) begin
-      count = count + PIN_COUNT_W'(vector[w]);
-    end
-    return count;
-  endfunction
-
-  // state flops
-  logic        [ META_WAYS-1:0]              valid_r          [META_SETS];
-  logic        [ META_WAYS-1:0]              dirty_r          [META_SETS];
-  logic        [ META_WAYS-1:0]              pin_r            [META_SETS];
-  logic        [ META_WAYS-1:0]              pin_host_r       [META_SETS];
-
   // control
   logic                                      hold_r;
   logic                                      hold_nxt;
   logic                                      init_done_r;
   logic                                      flush_active;
   logic        [     SET_W-1:0]              flush_set;
+  logic        [ META_WAYS-1:0]              flush_dirty;
 
   // stage 1
   kind_e                                     s1_kind;
@@ -130,7 +114,6 @@ module bic_meta_cache
   logic                                      s3_flush;
 
   // RAM ports
-  logic        [TAG_WORD_W-1:0]              tag_word         [META_WAYS];
   logic        [META_TAG_W-1:0]              tag_rdata        [META_WAYS];
   logic        [   ENTRY_W-1:0]              entry_rdata      [META_WAYS];
   logic        [ META_WAYS-1:0][FIELD_W-1:0] hot_row;
@@ -217,7 +200,7 @@ module bic_meta_cache
       .i_free_cycle   (!hold_r && !i_req_valid),
       .i_hold         (hold_r),
       .i_fill_pending (fill_head_valid),
-      .i_dirty_ways   (valid_r[flush_set] & dirty_r[flush_set]),
+      .i_dirty_ways   (flush_dirty),
       .i_wb_free_count(wb_free_count),
       .i_wb_busy      (wb_busy),
       .i_s2_flush     (s2_kind_r == KIND_FLUSH),
@@ -242,43 +225,6 @@ module bic_meta_cache
   end
 
   assign o_hold = hold_nxt;
-
-  // tag RAMs with the bad flag of the entry, written only by a fill
-  for (genvar w = 0; w < META_WAYS; w++) begin : g_tag
-    logic enable;
-    logic write;
-    assign write  = (s1_kind == KIND_FILL) && s1_fill_live && (fill_way == WAY_W'(w));
-    assign enable = (s1_kind == KIND_REQ) || (s1_kind == KIND_FLUSH) || write;
-
-    bic_ram_1p #(
-        .WIDTH(TAG_WORD_W),
-        .DEPTH(META_SETS)
-    ) u_tag (
-        .i_clk  (i_clk),
-        .i_en   (enable),
-        .i_we   (write),
-        .i_addr (s1_set),
-        .i_wdata({fill_head_bad, fill_page[PAGE_W-1:SET_W]}),
-        .o_rdata(tag_word[w])
-    );
-
-    assign tag_rdata[w] = tag_word[w][META_TAG_W-1:0];
-    assign row_bad[w]   = tag_word[w][META_TAG_W];
-  end
-
-  bic_meta_hot #(
-      .FIELD_W(FIELD_W)
-  ) u_hot (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_rd_valid(s1_kind != KIND_NONE),
-      .i_rd_set  (s1_set),
-      .i_set     (s2_set),
-      .o_row     (hot_row),
-      .i_wr_valid(hot_write),
-      .i_wr_set  (s2_set),
-      .i_wr_row  (hot_write_row)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
@@ -313,15 +259,50 @@ module bic_meta_cache
     s2_err_r <= fill_head_err;
     s2_match_r <= lookup_match;
   end
-  // stage 2 set state
 
   assign s2_set = s2_page_r[SET_W-1:0];
   assign fill_apply = (s2_kind_r == KIND_FILL) && s2_live_r;
 
-  assign row_valid = valid_r[s2_set];
-  assign row_dirty = dirty_r[s2_set];
-  assign row_pin = pin_r[s2_set];
-  assign row_pin_host = pin_host_r[s2_set];
+  // tag, entry and hotness arrays and the state of every way
+  bic_meta_store #(
+      .FIELD_W(FIELD_W)
+  ) u_store (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init         (i_init),
+      .i_s1_read      ((s1_kind == KIND_REQ) || (s1_kind == KIND_FLUSH)),
+      .i_s1_fill      (s1_kind == KIND_FILL),
+      .i_fill_live    (s1_fill_live),
+      .i_s1_set       (s1_set),
+      .i_fill_way     (fill_way),
+      .i_fill_bad     (fill_head_bad),
+      .i_fill_tag     (fill_page[PAGE_W-1:SET_W]),
+      .o_tag          (tag_rdata),
+      .o_bad          (row_bad),
+      .i_s2_set       (s2_set),
+      .i_s2_read      ((s2_kind_r == KIND_REQ) || (s2_kind_r == KIND_FLUSH)),
+      .i_entry_write  (entry_write),
+      .i_entry_wdata  (s2_entry_r),
+      .o_entry        (entry_rdata),
+      .o_hot_row      (hot_row),
+      .i_hot_write    (hot_write),
+      .i_hot_row      (hot_write_row),
+      .o_valid        (row_valid),
+      .o_dirty        (row_dirty),
+      .o_pin          (row_pin),
+      .o_pin_host     (row_pin_host),
+      .i_row_write    (s2_kind_r != KIND_NONE),
+      .i_next_valid   (next_valid),
+      .i_next_dirty   (next_dirty),
+      .i_next_pin     (next_pin),
+      .i_next_pin_host(next_pin_host),
+      .i_pin_apply    (pin_apply),
+      .i_pin_set      (s3_page[SET_W-1:0]),
+      .i_pin_way      (pin_way),
+      .i_pin_host     (pin_host),
+      .i_flush_set    (flush_set),
+      .o_flush_dirty  (flush_dirty)
+  );
 
   bic_meta_decide #(
       .WB_SLOTS(WB_SLOTS),
@@ -385,46 +366,6 @@ module bic_meta_cache
       .o_stat_hit       (stat_hit),
       .o_stat_miss      (stat_miss)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
-      for (int s = 0; s < META_SETS; s++) begin
-        valid_r[s] <= '0;
-        dirty_r[s] <= '0;
-        pin_r[s] <= '0;
-        pin_host_r[s] <= '0;
-      end
-    end else begin
-      if (s2_kind_r != KIND_NONE) begin
-        valid_r[s2_set] <= next_valid;
-        dirty_r[s2_set] <= next_dirty;
-        pin_r[s2_set] <= next_pin;
-        pin_host_r[s2_set] <= next_pin_host;
-      end
-      if (pin_apply) begin
-        pin_r[s3_page[SET_W-1:0]][pin_way] <= 1'b1;
-        pin_host_r[s3_page[SET_W-1:0]][pin_way] <= pin_host;
-      end
-    end
-  end
-
-  // entry RAMs, read in every way, written by a fill or a migration commit
-  for (genvar w = 0; w < META_WAYS; w++) begin : g_entry
-    logic enable;
-    assign enable = (s2_kind_r == KIND_REQ) || (s2_kind_r == KIND_FLUSH) || entry_write[w];
-
-    bic_ram_1p #(
-        .WIDTH(ENTRY_W),
-        .DEPTH(META_SETS)
-    ) u_entry (
-        .i_clk  (i_clk),
-        .i_en   (enable),
-        .i_we   (entry_write[w]),
-        .i_addr (s2_set),
-        .i_wdata(s2_entry_r),
-        .o_rdata(entry_rdata[w])
-    );
-  end
 
   // fill completion
   assign o_fill_valid = fill_apply;
@@ -581,23 +522,8 @@ module bic_meta_cache
   else $error("bic_meta_cache: stage 3 pin without a pinnable hit");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_kind_r != KIND_NONE |-> (next_pin & ~row_pin) == '0)
-  else $error("bic_meta_cache: pin set outside stage 3");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pin_apply |-> !pin_r[s3_page[SET_W-1:0]][pin_way])
-  else $error("bic_meta_cache: stage 3 pin of a way that is already pinned");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_kind_r != KIND_NONE |-> (row_valid & row_pending) == '0)
   else $error("bic_meta_cache: way both valid and pending");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_kind_r != KIND_NONE |-> ones(
-      row_pin
-  ) <= PIN_COUNT_W'(HOST_PIN_MAX) && ones(
-      row_pin & ~row_pin_host
-  ) <= PIN_COUNT_W'(POLICY_PIN_MAX))
-  else $error("bic_meta_cache: pin limits exceeded");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_kind_r != KIND_NONE |-> (row_pin & (row_pending | ~row_valid)) == '0)
