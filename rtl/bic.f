@@ -60,6 +60,7 @@ rtl/migrate/bic_mig_copy.sv
 rtl/migrate/bic_migrate_pkg.sv
 rtl/migrate/bic_migrate_port.sv
 rtl/migrate/bic_migrate_dec.sv
+rtl/migrate/bic_migrate_request.sv
 rtl/migrate/bic_migrate_slot.sv
 rtl/migrate/bic_migrate_ports.sv
 rtl/migrate/bic_migrate.sv

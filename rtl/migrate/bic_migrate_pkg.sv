@@ -109,6 +109,15 @@ package bic_migrate_pkg;
     err_cause_e cause;
   } mig_end_t;
 
+  // kinds that a host write waits on, and kinds that decode into a frame
+  function automatic logic host_kind(input mig_kind_e kind);
+    return (kind == MIG_KIND_ZFILL) || (kind == MIG_KIND_WPROMO);
+  endfunction
+
+  function automatic logic promo_kind(input mig_kind_e kind);
+    return (kind == MIG_KIND_WPROMO) || (kind == MIG_KIND_PPROMO);
+  endfunction
+
   function automatic pool_e extent_pool(input size_class_e size_class);
     return pool_e'(POOL_W'(POOL_E512) + POOL_W'(size_class));
   endfunction

@@ -69,16 +69,7 @@ module bic_migrate_slot
     output mig_kind_e               o_kind
 );
 
-  localparam logic [AXI_LEN_W-1:0] ZFILL_LEN = AXI_LEN_W'(LINES_PER_PAGE - 1);
   localparam int SUM_W = BLOCK_LEN_W + 2;
-
-  function automatic logic host_kind(input mig_kind_e kind);
-    return (kind == MIG_KIND_ZFILL) || (kind == MIG_KIND_WPROMO);
-  endfunction
-
-  function automatic logic promo_kind(input mig_kind_e kind);
-    return (kind == MIG_KIND_WPROMO) || (kind == MIG_KIND_PPROMO);
-  endfunction
 
   // phases in which a host write to the frame abandons a demotion
   function automatic logic abandonable(input mig_phase_e phase);
@@ -401,135 +392,31 @@ module bic_migrate_slot
     info_r <= info_nxt;
   end
 
-  // requests
-  always_comb begin
-    o_req = '0;
-    case (phase_r)
-      PH_PIN:    o_req[PORT_OP] = !flag_r.sent && !flag_r.backoff;
-      PH_ALLOC:  o_req[PORT_ALLOC] = !flag_r.sent && !i_fatal && !flag_r.abandon;
-      PH_EXTENT: o_req[PORT_ALLOC] = !flag_r.sent && !flag_r.abandon;
-      PH_COPY: begin
-        o_req[PORT_WRITE] = !flag_r.sent && (info_r.kind == MIG_KIND_ZFILL);
-        o_req[PORT_DEC]   = !flag_r.sent && promo_kind(info_r.kind);
-      end
-      PH_ENC:    o_req[PORT_ENC] = !flag_r.sent && !flag_r.abandon;
-      PH_STAGE:  o_req[PORT_STAGE] = !flag_r.sent;
-      PH_COMMIT, PH_UNPIN: o_req[PORT_OP] = !flag_r.sent;
-      PH_FREE:   o_req[PORT_FREE] = !flag_r.sent && (flag_r.free != '0);
-      default:   ;
-    endcase
-  end
-
-  // payloads
-  always_comb begin
-    o_alloc.pool = (info_r.kind == MIG_KIND_DEMOTE) ? POOL_E3K : POOL_FRAME;
-    case (info_r.kind)
-      MIG_KIND_ZFILL:  o_alloc.kind = ALLOC_ZFILL;
-      MIG_KIND_WPROMO: o_alloc.kind = ALLOC_HOST;
-      MIG_KIND_PPROMO: o_alloc.kind = ALLOC_POLICY;
-      default:         o_alloc.kind = ALLOC_EXTENT;
-    endcase
-    if (phase_r == PH_EXTENT) begin
-      o_alloc.pool = extent_pool(info_r.size_class);
-      o_alloc.kind = ALLOC_EXTENT;
-    end
-  end
-
-  assign o_write.addr = ptr_addr(info_r.frame);
-  assign o_write.len  = ZFILL_LEN;
-  assign o_write.cls  = CLS_HOST;
-  assign o_write.ctx  = CTX_W'(SLOT);
-
-  // commit entries: the cache keeps its own hotness fields
-  always_comb begin
-    o_op      = '0;
-    o_op.slot = SLOT;
-    o_op.page = info_r.page;
-    case (phase_r)
-      PH_PIN:    o_op.op = OP_MIG_PIN;
-      PH_COMMIT: o_op.op = OP_MIG_WRITE;
-      default:   o_op.op = OP_MIG_UNPIN;
-    endcase
-    if (info_r.kind != MIG_KIND_DEMOTE) begin
-      o_op.entry.tier = TIER_HOT;
-      o_op.entry.loc  = info_r.frame;
-    end else begin
-      case (info_r.result)
-        RESULT_ZERO: ;
-        RESULT_OVER: begin
-          o_op.entry.tier = TIER_HOT;
-          o_op.entry.mig  = MIG_INCOMPRESSIBLE;
-          o_op.entry.loc  = info_r.frame;
-        end
-        default: begin
-          o_op.entry.tier       = TIER_COLD;
-          o_op.entry.size_class = info_r.size_class;
-          o_op.entry.loc        = info_r.extent;
-          o_op.entry.len        = info_r.len;
-        end
-      endcase
-    end
-  end
-
-  always_comb begin
-    free_first = '0;
-    for (int i = ITEMS - 1; i >= 0; i--) begin
-      if (flag_r.free[i]) begin
-        free_first = '0;
-        free_first[i] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    o_free.pool = POOL_FRAME;
-    o_free.ptr  = info_r.frame;
-    if (free_first[ITEM_TOKEN]) begin
-      o_free.pool = POOL_E3K;
-      o_free.ptr  = info_r.token;
-    end else if (free_first[ITEM_EXTENT]) begin
-      o_free.pool = extent_pool(info_r.size_class);
-      o_free.ptr  = info_r.extent;
-    end
-  end
-
-  // set while a host write waits on the slot, so the decoder ranks its jobs with host jobs
-  assign o_urgent = host_kind(info_r.kind) || flag_r.waited;
-  assign o_host_cls = o_urgent || i_cap_zero;
-
-  assign o_promo.frame  = info_r.frame;
-  assign o_promo.extent = info_r.extent;
-  assign o_promo.len    = info_r.len;
-  assign o_promo.block  = info_r.block;
-  assign o_promo.urgent = o_urgent;
-
-  assign o_enc.frame = ptr_addr(info_r.frame);
-  assign o_enc.tag = ENC_TAG_W'(SLOT);
-
-  assign o_stage.stage = info_r.stage;
-  assign o_stage.ptr = info_r.extent;
-  assign o_stage.lines = flag_r.abandon ? '0 : info_r.lines;
-
-  assign o_end.live = flag_r.live;
-  assign o_end.policy = (info_r.kind == MIG_KIND_PPROMO);
-  assign o_end.committed = flag_r.committed;
-  assign o_end.cause = info_r.cause;
-
-  // statistics
-  always_comb begin
-    o_stat = '0;
-    if ((phase_r == PH_COMMIT) && i_op_rsp_valid) begin
-      case (info_r.kind)
-        MIG_KIND_ZFILL:  o_stat[STAT_ZERO_FILL] = 1'b1;
-        MIG_KIND_DEMOTE: o_stat[STAT_DEMOTE] = (info_r.result != RESULT_OVER);
-        default:         o_stat[STAT_PROMOTE] = 1'b1;
-      endcase
-    end
-    if (i_release_take) begin
-      o_stat[STAT_ABORT_WRITE] = flag_r.abandon;
-      o_stat[STAT_ABORT_ERROR] = (info_r.cause == ERR_MIG_MEM) || (info_r.cause == ERR_STREAM);
-    end
-  end
+  // port requests and payloads
+  bic_migrate_request #(
+      .SLOT(SLOT)
+  ) u_request (
+      .i_phase       (phase_r),
+      .i_info        (info_r),
+      .i_flag        (flag_r),
+      .i_fatal       (i_fatal),
+      .i_cap_zero    (i_cap_zero),
+      .i_op_rsp_valid(i_op_rsp_valid),
+      .i_release_take(i_release_take),
+      .o_req         (o_req),
+      .o_alloc       (o_alloc),
+      .o_write       (o_write),
+      .o_op          (o_op),
+      .o_free_first  (free_first),
+      .o_free        (o_free),
+      .o_promo       (o_promo),
+      .o_enc         (o_enc),
+      .o_stage       (o_stage),
+      .o_end         (o_end),
+      .o_urgent      (o_urgent),
+      .o_host_cls    (o_host_cls),
+      .o_stat        (o_stat)
+  );
 
   assign o_drain = flag_r.drain;
   assign o_phase = phase_r;
