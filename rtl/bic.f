@@ -75,4 +75,5 @@ rtl/csr/bic_csr_init.sv
 rtl/csr/bic_csr_cmd.sv
 rtl/csr/bic_csr_log.sv
 rtl/csr/bic_csr.sv
+rtl/top/bic_tier.sv
 rtl/top/bic_top.sv

@@ -1,9 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# top-level instance of a cell or pin name, or the block itself for glue logic
+# unit instance of a cell or pin name, below bic_top or its tiering wrapper, or the block
+# itself for glue logic
 proc unit_of {name} {
-  if {[regexp {^\\?(u_[A-Za-z0-9_]+)} $name match unit]} {
+  if {[regexp {^\\?(?:u_tier[./])?(u_[A-Za-z0-9_]+)} $name match unit]} {
     return $unit
   }
   return $::env(DESIGN_NAME)

@@ -16,9 +16,10 @@ yosys opt -fast
 yosys techmap
 yosys opt -fast
 
-# flatten below each unit of bic_top, so that every unit is one module
+# flatten below each unit of bic_top and of its tiering wrapper, so that every unit is one
+# module
 set modules [yosys tee -q -s result.string ls]
-foreach module [regexp -all -inline {\S+\$bic_top\.u_[a-z_]+(?=\s)} $modules] {
+foreach module [regexp -all -inline {\S+\$bic_top\.(?:u_tier\.)?u_[a-z_]+(?=\s)} $modules] {
   yosys setattr -mod -set keep_hierarchy 1 $module
 }
 yosys flatten

@@ -1,7 +1,6 @@
 module bic_top
   import bic_pkg::*;
   import bic_lz4_dec_pkg::*;
-  import bic_lz4_enc_pkg::*;
 #(
   parameter int ID_W = 8
 ) (
@@ -92,7 +91,6 @@ module bic_top
   localparam int ERR_MIG_SRC = 4;
   localparam int ERR_LZ4_SRC = 5;
   localparam int DEC_HOST_CREDITS = 32;
-  localparam int DEC_PROMO_CREDITS = 32;
 
   cfg_t                                cfg;
   logic [EPOCH_W-1:0]                  epoch;
@@ -135,16 +133,7 @@ module bic_top
   dec_line_t                           dec_line;
   logic                                dec_done_valid;
   dec_done_t                           dec_done;
-  logic [CLASSES-1:0]                  dec_credit;
-  logic [STATS-1:0]                    dec_stat;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the host port logs a failed host job itself, and a promotion logs through the engine
-  logic                                dec_err_valid;
-  err_rec_t                            dec_err;
-  // the host port and the engine report their own decoder work as busy
-  logic                                dec_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                dec_credit;
 
   // pipeline to migration engine
   logic                                mg_host_slot_ok;
@@ -168,82 +157,11 @@ module bic_top
   logic                                mg_release_ok;
   err_cause_e                          mg_release_cause;
 
-  // cold tier: policy offers, promotion jobs, copy unit, compressor
-  logic                                promo_valid;
-  logic [PAGE_W-1:0]                   promo_page;
-  logic                                promo_ready;
-  logic                                promo_done_valid;
-  logic [PAGE_W-1:0]                   promo_done_page;
-  logic                                promo_done_ok;
-  logic                                demote_valid;
-  logic [PAGE_W-1:0]                   demote_page;
-  logic                                demote_ready;
-  logic                                promo_job_valid;
-  dec_job_t                            promo_job;
-  logic                                promo_job_ready;
-  logic                                promo_urgent;
-  logic                                copy_start_valid;
-  logic                                copy_start_ready;
-  logic [SLOT_W-1:0]                   copy_start_slot;
-  logic [PTR_W-1:0]                    copy_start_frame;
-  logic                                copy_done_valid;
-  logic [SLOT_W-1:0]                   copy_done_slot;
-  logic                                copy_done_ok;
-  err_cause_e                          copy_done_cause;
-  logic [SLOTS-1:0]                    mig_host_cls;
-  logic                                enc_job_valid;
-  enc_job_t                            enc_job;
-  logic                                enc_job_ready;
-  mem_class_e                          enc_cls;
-  logic                                enc_done_valid;
-  enc_done_t                           enc_done;
-  logic                                stage_cmd_valid;
-  logic                                stage_cmd_ready;
-  logic [SLOT_W-1:0]                   stage_cmd_slot;
-  logic [STAGE_SLOT_W-1:0]             stage_cmd_stage;
-  logic [PTR_W-1:0]                    stage_cmd_ptr;
-  logic [STAGE_LINE_W:0]               stage_cmd_lines;
-  logic                                stage_done_valid;
-  logic [SLOT_W-1:0]                   stage_done_slot;
-  logic                                stage_done_ok;
-  logic                                stage_read;
-  logic [STAGE_SLOT_W-1:0]             stage_read_slot;
-  logic [STAGE_LINE_W-1:0]             stage_read_line;
-  logic [DATA_W-1:0]                   stage_data;
-  logic                                stage_release;
-  logic [STAGE_SLOT_W-1:0]             stage_release_slot;
+  // host port to policy
   logic                                hot_valid;
   logic [PAGE_W-1:0]                   hot_page;
   tier_e                               hot_tier;
   logic [HOT_W-1:0]                    hot_count;
-  logic                                policy_idle;
-  logic                                policy_promo_valid;
-  logic [PAGE_W-1:0]                   policy_promo_page;
-  logic                                policy_demote_valid;
-  logic [PAGE_W-1:0]                   policy_demote_page;
-  logic                                enc_idle;
-  logic                                copy_idle;
-  logic [STATS-1:0]                    copy_stat;
-  logic [STATS-1:0]                    policy_stat;
-  logic [STATS-1:0]                    enc_stat;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a failed frame read is logged once by the engine, which aborts the demotion
-  logic                                enc_err_valid;
-  err_rec_t                            enc_err;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // migration engine to allocator
-  logic                                alloc_valid;
-  pool_e                               alloc_pool;
-  alloc_kind_e                         alloc_kind;
-  logic                                alloc_ready;
-  logic                                alloc_rsp_valid;
-  logic                                alloc_rsp_ok;
-  logic [PTR_W-1:0]                    alloc_rsp_ptr;
-  logic                                free_valid;
-  pool_e                               free_pool;
-  logic [PTR_W-1:0]                    free_ptr;
-  logic                                free_ready;
 
   // commands and status
   logic                                meta_init;
@@ -255,7 +173,7 @@ module bic_top
   logic                                alloc_flush;
   logic                                alloc_flush_done;
   logic                                host_idle;
-  logic                                mig_idle;
+  logic                                tier_idle;
   logic                                mem_idle;
   logic                                meta_idle;
   logic                                policy_scan_active;
@@ -270,8 +188,7 @@ module bic_top
   err_rec_t [ERR_SRCS-1:0]             err;
   logic [STATS-1:0]                    host_stat;
   logic [STATS-1:0]                    meta_stat;
-  logic [STATS-1:0]                    alloc_stat;
-  logic [STATS-1:0]                    mig_stat;
+  logic [STATS-1:0]                    tier_stat;
   logic [STATS-1:0]                    mem_stat;
 
   // host port and ordering
@@ -365,7 +282,7 @@ module bic_top
     .i_dec_line        (dec_line),
     .i_dec_done_valid  (dec_done_valid),
     .i_dec_done        (dec_done),
-    .o_dec_credit      (dec_credit[DEC_HOST]),
+    .o_dec_credit      (dec_credit),
     .o_hot_valid       (hot_valid),
     .o_hot_page        (hot_page),
     .o_hot_tier        (hot_tier),
@@ -421,11 +338,15 @@ module bic_top
     .o_stat         (meta_stat)
   );
 
-  // migration engine
-  bic_migrate u_migrate (
+  // policy, migration engine, allocator and LZ4 engines
+  bic_tier #(
+    .DEC_HOST_CREDITS(DEC_HOST_CREDITS)
+  ) u_tier (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_cfg             (cfg),
+    .i_epoch           (epoch),
+    .i_meta_init       (meta_init),
     .o_host_slot_ok    (mg_host_slot_ok),
     .o_host_slot       (mg_host_slot),
     .i_claim_valid     (mg_claim_valid),
@@ -434,15 +355,6 @@ module bic_top
     .i_claim_page      (mg_claim_page),
     .i_claim_entry     (mg_claim_entry),
     .i_claim_block     (mg_claim_block),
-    .i_promo_valid     (promo_valid),
-    .i_promo_page      (promo_page),
-    .o_promo_ready     (promo_ready),
-    .o_promo_done_valid(promo_done_valid),
-    .o_promo_done_page (promo_done_page),
-    .o_promo_done_ok   (promo_done_ok),
-    .i_demote_valid    (demote_valid),
-    .i_demote_page     (demote_page),
-    .o_demote_ready    (demote_ready),
     .o_op_valid        (mg_op_valid),
     .o_op              (mg_op),
     .i_op_ready        (mg_op_ready),
@@ -455,262 +367,61 @@ module bic_top
     .o_release_slot    (mg_release_slot),
     .o_release_ok      (mg_release_ok),
     .o_release_cause   (mg_release_cause),
-    .o_alloc_valid     (alloc_valid),
-    .o_alloc_pool      (alloc_pool),
-    .o_alloc_kind      (alloc_kind),
-    .i_alloc_ready     (alloc_ready),
-    .i_alloc_rsp_valid (alloc_rsp_valid),
-    .i_alloc_rsp_ok    (alloc_rsp_ok),
-    .i_alloc_rsp_ptr   (alloc_rsp_ptr),
-    .o_free_valid      (free_valid),
-    .o_free_pool       (free_pool),
-    .o_free_ptr        (free_ptr),
-    .i_free_ready      (free_ready),
-    .o_wr_req_valid    (wr_req_valid[WR_SRC_MIG]),
-    .o_wr_req          (wr_req[WR_SRC_MIG]),
-    .i_wr_req_ready    (wr_req_ready[WR_SRC_MIG]),
-    .o_wd_valid        (wd_valid[WR_SRC_MIG]),
-    .o_wd_data         (wd_data[WR_SRC_MIG]),
-    .o_wd_strb         (wd_strb[WR_SRC_MIG]),
-    .i_wd_ready        (wd_ready[WR_SRC_MIG]),
-    .i_wr_rsp_valid    (wr_rsp_valid),
-    .i_wr_rsp          (wr_rsp),
-    .o_dec_job_valid   (promo_job_valid),
-    .o_dec_job         (promo_job),
-    .i_dec_job_ready   (promo_job_ready),
-    .o_dec_urgent      (promo_urgent),
-    .o_copy_start_valid(copy_start_valid),
-    .i_copy_start_ready(copy_start_ready),
-    .o_copy_start_slot (copy_start_slot),
-    .o_copy_start_frame(copy_start_frame),
-    .i_copy_done_valid (copy_done_valid),
-    .i_copy_done_slot  (copy_done_slot),
-    .i_copy_done_ok    (copy_done_ok),
-    .i_copy_done_cause (copy_done_cause),
-    .o_host_cls        (mig_host_cls),
-    .o_enc_job_valid   (enc_job_valid),
-    .o_enc_job         (enc_job),
-    .i_enc_job_ready   (enc_job_ready),
-    .o_enc_cls         (enc_cls),
-    .i_enc_done_valid  (enc_done_valid),
-    .i_enc_done        (enc_done),
-    .o_stage_cmd_valid (stage_cmd_valid),
-    .i_stage_cmd_ready (stage_cmd_ready),
-    .o_stage_cmd_slot  (stage_cmd_slot),
-    .o_stage_cmd_stage (stage_cmd_stage),
-    .o_stage_cmd_ptr   (stage_cmd_ptr),
-    .o_stage_cmd_lines (stage_cmd_lines),
-    .i_stage_done_valid(stage_done_valid),
-    .i_stage_done_slot (stage_done_slot),
-    .i_stage_done_ok   (stage_done_ok),
-    .o_idle            (mig_idle),
-    .o_err_valid       (err_valid[ERR_MIG_SRC]),
-    .o_err             (err[ERR_MIG_SRC]),
-    .o_stat            (mig_stat)
-  );
-
-  // space allocator
-  bic_alloc u_alloc (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cfg           (cfg),
-    .i_alloc_valid   (alloc_valid),
-    .i_alloc_pool    (alloc_pool),
-    .i_alloc_kind    (alloc_kind),
-    .o_alloc_ready   (alloc_ready),
-    .o_alloc_rsp_valid(alloc_rsp_valid),
-    .o_alloc_rsp_ok  (alloc_rsp_ok),
-    .o_alloc_rsp_ptr (alloc_rsp_ptr),
-    .i_free_valid    (free_valid),
-    .i_free_pool     (free_pool),
-    .i_free_ptr      (free_ptr),
-    .o_free_ready    (free_ready),
-    .o_rd_req_valid  (rd_req_valid[RD_SRC_ALLOC]),
-    .o_rd_req        (rd_req[RD_SRC_ALLOC]),
-    .i_rd_req_ready  (rd_req_ready[RD_SRC_ALLOC]),
-    .i_rd_valid      (rd_valid),
-    .i_rd_info       (rd_info),
-    .i_rd_data       (rd_data),
-    .o_wr_req_valid  (wr_req_valid[WR_SRC_ALLOC]),
-    .o_wr_req        (wr_req[WR_SRC_ALLOC]),
-    .i_wr_req_ready  (wr_req_ready[WR_SRC_ALLOC]),
-    .o_wd_valid      (wd_valid[WR_SRC_ALLOC]),
-    .o_wd_data       (wd_data[WR_SRC_ALLOC]),
-    .o_wd_strb       (wd_strb[WR_SRC_ALLOC]),
-    .i_wd_ready      (wd_ready[WR_SRC_ALLOC]),
-    .i_wr_rsp_valid  (wr_rsp_valid),
-    .i_wr_rsp        (wr_rsp),
-    .i_init          (alloc_init),
-    .o_init_done     (alloc_init_done),
-    .i_flush         (alloc_flush),
-    .o_flush_done    (alloc_flush_done),
-    .o_idle          (alloc_idle),
-    .o_err_valid     (err_valid[ERR_ALLOC_SRC]),
-    .o_err           (err[ERR_ALLOC_SRC]),
-    .o_stat          (alloc_stat),
-    .o_free_count    (pool_free),
-    .o_stack_depth   (pool_depth),
-    .o_bump          (pool_bump),
-    .o_cached        (pool_cached)
-  );
-
-  // LZ4 decompressor
-  bic_lz4_dec #(
-    .HOST_CREDITS (DEC_HOST_CREDITS),
-    .PROMO_CREDITS(DEC_PROMO_CREDITS)
-  ) u_lz4_dec (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_host_job_valid (dec_host_job_valid),
-    .o_host_job_ready (dec_host_job_ready),
-    .i_host_job       (dec_host_job),
-    .i_promo_job_valid(promo_job_valid),
-    .o_promo_job_ready(promo_job_ready),
-    .i_promo_job      (promo_job),
-    .i_promo_urgent   (promo_urgent),
-    .o_rd_req_valid   ({rd_req_valid[RD_SRC_DECP], rd_req_valid[RD_SRC_DEC]}),
-    .o_rd_req         ({rd_req[RD_SRC_DECP], rd_req[RD_SRC_DEC]}),
-    .i_rd_req_ready   ({rd_req_ready[RD_SRC_DECP], rd_req_ready[RD_SRC_DEC]}),
-    .i_rd_valid       (rd_valid),
-    .i_rd_info        (rd_info),
-    .i_rd_data        (rd_data),
-    .i_credit         (dec_credit),
-    .o_line_valid     (dec_line_valid),
-    .o_line           (dec_line),
-    .o_done_valid     (dec_done_valid),
-    .o_done           (dec_done),
-    .o_err_valid      (dec_err_valid),
-    .o_err            (dec_err),
-    .o_stat           (dec_stat),
-    .o_idle           (dec_idle)
-  );
-
-  // hotness and policy
-  bic_policy u_policy (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_cfg             (cfg),
-    .i_epoch           (epoch),
-    .i_init            (meta_init),
+    .i_dec_job_valid   (dec_host_job_valid),
+    .i_dec_job         (dec_host_job),
+    .o_dec_job_ready   (dec_host_job_ready),
+    .o_dec_line_valid  (dec_line_valid),
+    .o_dec_line        (dec_line),
+    .o_dec_done_valid  (dec_done_valid),
+    .o_dec_done        (dec_done),
+    .i_dec_credit      (dec_credit),
     .i_hot_valid       (hot_valid),
     .i_hot_page        (hot_page),
     .i_hot_tier        (hot_tier),
     .i_hot_count       (hot_count),
-    .i_frame_free      (pool_free[POOL_FRAME]),
-    .i_ext_free        (pool_free[POOL_E3K]),
-    .o_promo_valid     (policy_promo_valid),
-    .o_promo_page      (policy_promo_page),
-    .i_promo_ready     (promo_ready),
-    .i_promo_done_valid(promo_done_valid),
-    .i_promo_done_page (promo_done_page),
-    .i_promo_done_ok   (promo_done_ok),
-    .o_demote_valid    (policy_demote_valid),
-    .o_demote_page     (policy_demote_page),
-    .i_demote_ready    (demote_ready),
-    .o_rd_req_valid    (rd_req_valid[RD_SRC_SCAN]),
-    .o_rd_req          (rd_req[RD_SRC_SCAN]),
-    .i_rd_req_ready    (rd_req_ready[RD_SRC_SCAN]),
+    .o_scan_active     (policy_scan_active),
+    .o_rd_req_valid    (rd_req_valid[RD_SRC_DECP:RD_SRC_ALLOC]),
+    .o_rd_req          (rd_req[RD_SRC_DECP:RD_SRC_ALLOC]),
+    .i_rd_req_ready    (rd_req_ready[RD_SRC_DECP:RD_SRC_ALLOC]),
     .i_rd_valid        (rd_valid),
     .i_rd_info         (rd_info),
     .i_rd_data         (rd_data),
-    .o_scan_active     (policy_scan_active),
-    .o_idle            (policy_idle),
-    .o_stat            (policy_stat)
+    .o_wr_req_valid    ({wr_req_valid[WR_SRC_ENC], wr_req_valid[WR_SRC_DEC],
+                         wr_req_valid[WR_SRC_MIG], wr_req_valid[WR_SRC_ALLOC]}),
+    .o_wr_req          ({wr_req[WR_SRC_ENC], wr_req[WR_SRC_DEC],
+                         wr_req[WR_SRC_MIG], wr_req[WR_SRC_ALLOC]}),
+    .i_wr_req_ready    ({wr_req_ready[WR_SRC_ENC], wr_req_ready[WR_SRC_DEC],
+                         wr_req_ready[WR_SRC_MIG], wr_req_ready[WR_SRC_ALLOC]}),
+    .o_wd_valid        ({wd_valid[WR_SRC_ENC], wd_valid[WR_SRC_DEC],
+                         wd_valid[WR_SRC_MIG], wd_valid[WR_SRC_ALLOC]}),
+    .o_wd_data         ({wd_data[WR_SRC_ENC], wd_data[WR_SRC_DEC],
+                         wd_data[WR_SRC_MIG], wd_data[WR_SRC_ALLOC]}),
+    .o_wd_strb         ({wd_strb[WR_SRC_ENC], wd_strb[WR_SRC_DEC],
+                         wd_strb[WR_SRC_MIG], wd_strb[WR_SRC_ALLOC]}),
+    .i_wd_ready        ({wd_ready[WR_SRC_ENC], wd_ready[WR_SRC_DEC],
+                         wd_ready[WR_SRC_MIG], wd_ready[WR_SRC_ALLOC]}),
+    .i_wr_rsp_valid    (wr_rsp_valid),
+    .i_wr_rsp          (wr_rsp),
+    .i_alloc_init      (alloc_init),
+    .o_alloc_init_done (alloc_init_done),
+    .i_alloc_flush     (alloc_flush),
+    .o_alloc_flush_done(alloc_flush_done),
+    .o_free_count      (pool_free),
+    .o_stack_depth     (pool_depth),
+    .o_bump            (pool_bump),
+    .o_cached          (pool_cached),
+    .o_mig_idle        (tier_idle),
+    .o_alloc_idle      (alloc_idle),
+    .o_mig_err_valid   (err_valid[ERR_MIG_SRC]),
+    .o_mig_err         (err[ERR_MIG_SRC]),
+    .o_alloc_err_valid (err_valid[ERR_ALLOC_SRC]),
+    .o_alloc_err       (err[ERR_ALLOC_SRC]),
+    .o_stat            (tier_stat)
   );
 
-  // LZ4 compressor
-  bic_lz4_enc u_lz4_enc (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_job_valid         (enc_job_valid),
-    .o_job_ready         (enc_job_ready),
-    .i_job               (enc_job),
-    .i_cls               (enc_cls),
-    .o_rd_req_valid      (rd_req_valid[RD_SRC_ENC]),
-    .o_rd_req            (rd_req[RD_SRC_ENC]),
-    .i_rd_req_ready      (rd_req_ready[RD_SRC_ENC]),
-    .i_rd_valid          (rd_valid),
-    .i_rd_info           (rd_info),
-    .i_rd_data           (rd_data),
-    .o_done_valid        (enc_done_valid),
-    .o_done              (enc_done),
-    .i_stage_read        (stage_read),
-    .i_stage_read_slot   (stage_read_slot),
-    .i_stage_read_line   (stage_read_line),
-    .o_stage_data        (stage_data),
-    .i_stage_release     (stage_release),
-    .i_stage_release_slot(stage_release_slot),
-    .o_err_valid         (enc_err_valid),
-    .o_err               (enc_err),
-    .o_stat              (enc_stat),
-    .o_idle              (enc_idle)
-  );
-
-  // promotion and demotion copies
-  bic_mig_copy #(
-    .PROMO_CREDITS(DEC_PROMO_CREDITS)
-  ) u_mig_copy (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_host_cls          (mig_host_cls),
-    .i_copy_start_valid  (copy_start_valid),
-    .o_copy_start_ready  (copy_start_ready),
-    .i_copy_start_slot   (copy_start_slot),
-    .i_copy_start_frame  (copy_start_frame),
-    .i_dec_line_valid    (dec_line_valid),
-    .i_dec_line          (dec_line),
-    .i_dec_done_valid    (dec_done_valid),
-    .i_dec_done          (dec_done),
-    .o_dec_credit        (dec_credit[DEC_PROMO]),
-    .o_copy_done_valid   (copy_done_valid),
-    .o_copy_done_slot    (copy_done_slot),
-    .o_copy_done_ok      (copy_done_ok),
-    .o_copy_done_cause   (copy_done_cause),
-    .i_stage_cmd_valid   (stage_cmd_valid),
-    .o_stage_cmd_ready   (stage_cmd_ready),
-    .i_stage_cmd_slot    (stage_cmd_slot),
-    .i_stage_cmd_stage   (stage_cmd_stage),
-    .i_stage_cmd_ptr     (stage_cmd_ptr),
-    .i_stage_cmd_lines   (stage_cmd_lines),
-    .o_stage_read        (stage_read),
-    .o_stage_read_slot   (stage_read_slot),
-    .o_stage_read_line   (stage_read_line),
-    .i_stage_data        (stage_data),
-    .o_stage_release     (stage_release),
-    .o_stage_release_slot(stage_release_slot),
-    .o_stage_done_valid  (stage_done_valid),
-    .o_stage_done_slot   (stage_done_slot),
-    .o_stage_done_ok     (stage_done_ok),
-    .o_wr_req_valid      ({wr_req_valid[WR_SRC_ENC], wr_req_valid[WR_SRC_DEC]}),
-    .o_wr_req            ({wr_req[WR_SRC_ENC], wr_req[WR_SRC_DEC]}),
-    .i_wr_req_ready      ({wr_req_ready[WR_SRC_ENC], wr_req_ready[WR_SRC_DEC]}),
-    .o_wd_valid          ({wd_valid[WR_SRC_ENC], wd_valid[WR_SRC_DEC]}),
-    .o_wd_data           ({wd_data[WR_SRC_ENC], wd_data[WR_SRC_DEC]}),
-    .o_wd_strb           ({wd_strb[WR_SRC_ENC], wd_strb[WR_SRC_DEC]}),
-    .i_wd_ready          ({wd_ready[WR_SRC_ENC], wd_ready[WR_SRC_DEC]}),
-    .i_wr_rsp_valid      (wr_rsp_valid),
-    .i_wr_rsp            (wr_rsp),
-    .o_idle              (copy_idle),
-    .o_stat              (copy_stat)
-  );
-
-  // clients of later units, whose ready bits are left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RD_SRCS-1:0] rd_ready_spare;
-  logic [WR_SRCS-1:0] wr_ready_spare;
-  logic [WR_SRCS-1:0] wd_ready_spare;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign rd_ready_spare = rd_req_ready;
-  assign wr_ready_spare = wr_req_ready;
-  assign wd_ready_spare = wd_ready;
-  assign err_valid[ERR_LZ4_SRC]    = 1'b0;
-
-  // policy offers
-  assign promo_valid      = policy_promo_valid;
-  assign promo_page       = policy_promo_page;
-  assign demote_valid     = policy_demote_valid;
-  assign demote_page      = policy_demote_page;
-  assign err[ERR_LZ4_SRC]          = '0;
+  // decoder errors are logged by the host port and the migration engine
+  assign err_valid[ERR_LZ4_SRC] = 1'b0;
+  assign err[ERR_LZ4_SRC]       = '0;
 
   // memory port and arbiter
   bic_mem_port u_mem_port (
@@ -799,14 +510,13 @@ module bic_top
     .i_wr_rsp_valid   (wr_rsp_valid),
     .i_wr_rsp         (wr_rsp),
     .i_host_idle      (host_idle),
-    .i_mig_idle       (mig_idle && enc_idle && policy_idle && copy_idle),
+    .i_mig_idle       (tier_idle),
     .i_mem_idle       (mem_idle),
     .i_meta_idle      (meta_idle),
     .i_alloc_idle     (alloc_idle),
     .i_err_valid      (err_valid),
     .i_err            (err),
-    .i_stat           (host_stat | meta_stat | alloc_stat | mig_stat | mem_stat | dec_stat |
-                       policy_stat | enc_stat | copy_stat),
+    .i_stat           (host_stat | meta_stat | tier_stat | mem_stat),
     .i_pool_free      (pool_free),
     .i_pool_depth     (pool_depth),
     .i_pool_bump      (pool_bump),
