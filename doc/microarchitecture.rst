@@ -1,10 +1,12 @@
 Butternut-IMC microarchitecture
 ===============================
 
-``bic_top`` holds the host port, the metadata cache, the hotness and policy unit, the
-migration engine with its copy unit, the LZ4 decompressor, the LZ4 compressor, the space
-allocator, the memory port and the register block. Shared types, field layouts and widths
-are in ``bic_pkg``.
+``bic_top`` holds the host port, the metadata cache, the tiering units, the memory port and
+the register block. The tiering units are placed in one wrapper, ``bic_tier``, and are the
+hotness and policy unit, the migration engine with its copy unit, the space allocator, the
+LZ4 decompressor and the LZ4 compressor. The wrapper holds no logic of its own apart from
+combining the idle and statistics outputs of its units. Shared types, field layouts and
+widths are in ``bic_pkg``.
 
 Request pipeline
 ----------------
@@ -183,10 +185,11 @@ victim, records the victim way in its miss register, writes back a dirty victim 
 with a 16-byte strobe, and reads the 64-byte line that holds the entry once any write-back
 of the same page has its B. Entries are validated when they are filled, so validation is
 never on the stage 3 path. Fills and tag writes use bubbles that the cache requests on
-``hold``. The tag, entry and hotness arrays, the state flops and the stage 1 and stage 2
-registers are in ``bic_meta_cache``. The stage 2 decision, the victim choice and the stage
-3 response are in ``bic_meta_decide``, and the FLUSH walk over the sets is in
-``bic_meta_flush``.
+``hold``. The stage 1 and stage 2 registers are in ``bic_meta_cache``. The tag, entry and
+hotness arrays and the valid, dirty and pin flops are in ``bic_meta_store``, which also
+checks the pin limits of every set that stage 2 writes. The stage 2 decision, the victim
+choice and the stage 3 response are in ``bic_meta_decide``, and the FLUSH walk over the
+sets is in ``bic_meta_flush``.
 
 Each hotness field also holds a written flag, which every host write hit sets (a replay
 that is not counted too, which also dirties the entry) and a fill or a migration commit
@@ -273,7 +276,8 @@ responses return in request order and are matched to slots through a queue of sl
 numbers. Releases go out through their own arbiter in the cycle they are requested.
 ``bic_migrate_ports`` holds the seven ports, the zero data of fills, the release arbiter,
 the error record and the statistics register, and ``bic_migrate_dec`` turns a promotion
-into its copy start and decoder jobs.
+into its copy start and decoder jobs. The requests and payloads of a slot are decoded from
+its phase and state in ``bic_migrate_request``.
 
 The pipeline claims zero-page fills and write-triggered promotions in the lowest free slot
 that the engine offers, so their allocations follow claim order. Policy offers are admitted
@@ -440,12 +444,13 @@ The table gives the ASAP7 cells, flops and RAM macros of each unit of ``bic_top`
 everything below it, and the worst setup slack at the unit's flops, macros and outputs. It
 is printed by ``make synth SYNTH_HIERARCHICAL=1`` after synthesis, at the slow corner
 before placement, with the reset paths left out. A cell is counted in the unit whose
-instance name it carries. The combinational cells of the host port, decompressor,
-compressor and copy unit wrappers are flattened into ``bic_top`` and lose their names, so
-the top-level row holds them along with the glue of ``bic_top``. ``make size`` gives a
-similar split in generic gates, without technology mapping. The run was made on the tree
+instance name it carries, below ``bic_top`` or below ``bic_tier``. The combinational cells
+of the host port, decompressor, compressor and copy unit wrappers are flattened into
+``bic_top`` and lose their names, so the top-level row holds them along with the glue of
+``bic_top``. ``make size`` gives a similar split in generic gates, without technology
+mapping. The run was made on the tree
 of this design before its last change to the written flag of the metadata cache, which
-adds no flops.
+adds no flops, and before the tiering units were placed in ``bic_tier``.
 
 .. list-table::
    :header-rows: 1
@@ -766,7 +771,7 @@ Units with builds of their own
 ------------------------------
 
 The LZ4 decompressor, the LZ4 compressor and the hotness and policy unit are instantiated
-in ``bic_top`` and also have testbenches of their own. Each has its own file list
+in ``bic_tier`` and also have testbenches of their own. Each has its own file list
 (``rtl/lz4dec.f``, ``rtl/lz4enc.f``, ``rtl/policy.f``) and is linted and elaborated as a
 build of its own.
 
