@@ -28,6 +28,7 @@ rtl/meta/bic_meta_mshr.sv
 rtl/meta/bic_meta_wb.sv
 rtl/meta/bic_meta_fill.sv
 rtl/meta/bic_meta_flush.sv
+rtl/meta/bic_meta_store.sv
 rtl/meta/bic_meta_decide.sv
 rtl/meta/bic_meta_cache.sv
 rtl/mem/bic_mem_arb.sv
@@ -59,6 +60,7 @@ rtl/migrate/bic_mig_copy.sv
 rtl/migrate/bic_migrate_pkg.sv
 rtl/migrate/bic_migrate_port.sv
 rtl/migrate/bic_migrate_dec.sv
+rtl/migrate/bic_migrate_request.sv
 rtl/migrate/bic_migrate_slot.sv
 rtl/migrate/bic_migrate_ports.sv
 rtl/migrate/bic_migrate.sv
@@ -73,4 +75,5 @@ rtl/csr/bic_csr_init.sv
 rtl/csr/bic_csr_cmd.sv
 rtl/csr/bic_csr_log.sv
 rtl/csr/bic_csr.sv
+rtl/top/bic_tier.sv
 rtl/top/bic_top.sv
