@@ -12,8 +12,9 @@ Request pipeline
 Every host request takes a tag at acceptance and enters one intake queue in acceptance
 order. The request pipeline in ``bic_host_pipe`` takes one operation per cycle from three
 sources, highest first: replays from the hazard table, metadata operations of the
-migration engine, and the intake queue. It has three stages. The stage 3 decision and the
-memory dispatch are in ``bic_host_pipe_decide``, and the error records of the pipeline in
+migration engine, and the intake queue. It has three stages. The source choice and the
+operation loaded into stage 1 are in ``bic_host_pipe_load``, the stage 3 decision and the
+memory dispatch in ``bic_host_pipe_decide``, and the error records of the pipeline in
 ``bic_host_pipe_log``.
 
 .. list-table::
@@ -148,7 +149,9 @@ the write at the head of that queue. The write and read buffers (128 beats each)
 handed out in aligned blocks of the next power of two at or above the beat count, from a
 free bitmap whose lowest and highest free block of every size are registered each cycle.
 Blocks are freed out of order, so a parked request never blocks the others. Per-ID order
-is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. A
+is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. Both
+halves take their free tag, this chain and the round-robin choice of the next response from
+one ``bic_host_axi_order`` instance each. A
 hot read beat that arrives for the tag at the head of R goes straight from the memory
 port's broadcast register to the R output register. Rejected requests take a tag for
 ordering but no buffer space, and their beats are generated or discarded on the fly.

@@ -11,6 +11,7 @@ rtl/host/bic_host_axi_prio.sv
 rtl/host/bic_host_axi_alloc.sv
 rtl/host/bic_host_axi_queue.sv
 rtl/host/bic_host_axi_check.sv
+rtl/host/bic_host_axi_order.sv
 rtl/host/bic_host_axi_rd.sv
 rtl/host/bic_host_axi_stream.sv
 rtl/host/bic_host_axi_wr.sv
@@ -18,6 +19,7 @@ rtl/host/bic_host_axi.sv
 rtl/host/bic_hazard_slots.sv
 rtl/host/bic_hazard_table.sv
 rtl/host/bic_host_pipe_decide.sv
+rtl/host/bic_host_pipe_load.sv
 rtl/host/bic_host_pipe_log.sv
 rtl/host/bic_host_pipe.sv
 rtl/host/bic_host_cold.sv

@@ -70,16 +70,14 @@ module bic_host_axi_rd
   } beat_t;
 
   // tag table
-  logic       [  READ_TAGS-1:0] busy_r;
-  logic       [  READ_TAGS-1:0] blocked_r;
-  logic       [  READ_TAGS-1:0] youngest_r;
-  logic       [  READ_TAGS-1:0] follower_valid_r;
+  logic       [  READ_TAGS-1:0] busy;
+  logic       [  READ_TAGS-1:0] blocked;
   logic       [  READ_TAGS-1:0] nodata_r;
   logic       [  READ_TAGS-1:0] arrived_r;
   logic       [  READ_TAGS-1:0] started_r;
-  logic       [     RTAG_W-1:0] follower_r       [READ_TAGS];
-  tag_info_t                    info_r           [READ_TAGS];
-  logic       [ AXI_RESP_W-1:0] resp_r           [READ_TAGS];
+  tag_info_t                    info_r        [READ_TAGS];
+  logic       [       ID_W-1:0] tag_id        [READ_TAGS];
+  logic       [ AXI_RESP_W-1:0] resp_r        [READ_TAGS];
 
   // acceptance
   /* verilator lint_off UNUSEDSIGNAL */
@@ -101,8 +99,6 @@ module bic_host_axi_rd
   logic       [  BUF_IDX_W-1:0] block_base;
   logic                         accept;
   logic                         alloc_take;
-  logic       [  READ_TAGS-1:0] leader;
-  logic                         new_blocked;
 
   // response engine
   logic                         act_valid_r;
@@ -110,7 +106,6 @@ module bic_host_axi_rd
   logic       [  AXI_LEN_W-1:0] act_pos_r;
   logic                         sel_valid_r;
   burst_t                       sel_r;
-  logic       [     RTAG_W-1:0] rr_ptr_r;
   burst_t                       held;
   logic       [  AXI_LEN_W-1:0] held_pos;
   logic                         held_live;
@@ -134,12 +129,7 @@ module bic_host_axi_rd
   logic                         last;
   logic                         done;
   logic       [  READ_TAGS-1:0] ready_vec;
-  logic       [  READ_TAGS-1:0] pick_req;
-  logic       [  READ_TAGS-1:0] pick_upper;
-  logic                         pick_upper_valid;
-  logic       [     RTAG_W-1:0] pick_upper_index;
   logic                         pick_valid;
-  logic       [     RTAG_W-1:0] pick_any_index;
   logic       [     RTAG_W-1:0] pick_tag;
 
   // read buffer
@@ -205,15 +195,6 @@ module bic_host_axi_rd
       .o_class    (size_class)
   );
 
-  bic_host_axi_prio #(
-      .WIDTH  (READ_TAGS),
-      .HIGHEST(1'b0)
-  ) u_free_tag (
-      .i_req  (~busy_r),
-      .o_valid(tag_avail),
-      .o_index(new_tag)
-  );
-
   bic_host_axi_alloc #(
       .SLOTS  (RBUF_BEATS),
       .CLASSES(CLASSES),
@@ -236,18 +217,6 @@ module bic_host_axi_rd
   assign o_host_arready = i_live && tag_avail && i_room && (reject || block_ready);
   assign accept = i_host_arvalid && o_host_arready;
   assign alloc_take = accept && !reject;
-
-  always_comb begin
-    for (int tag = 0; tag < READ_TAGS; tag++) begin
-      leader[tag] = busy_r[tag] && youngest_r[tag] && (info_r[tag].id == i_host_arid);
-    end
-    new_blocked = 1'b0;
-    for (int tag = 0; tag < READ_TAGS; tag++) begin
-      if (leader[tag] && !(done && cur.tag == RTAG_W'(tag))) begin
-        new_blocked = 1'b1;
-      end
-    end
-  end
 
   assign o_acc_valid = accept;
   assign o_acc_reject = reject;
@@ -287,7 +256,7 @@ module bic_host_axi_rd
 
   // a hot burst may start on the cycle its first beat is broadcast
   assign take_sel = !act_valid_r && sel_valid_r;
-  assign start_bypass = !held_live && arrival_first && busy_r[rd_tag] && !blocked_r[rd_tag] &&
+  assign start_bypass = !held_live && arrival_first && busy[rd_tag] && !blocked[rd_tag] &&
       !started_r[rd_tag] && !nodata_r[rd_tag] && can_push;
 
   assign issue_gen = held_live && held.nodata && can_push;
@@ -300,38 +269,43 @@ module bic_host_axi_rd
   assign last = (held_pos == cur.info.len);
   assign done = issue && last;
 
-  // next burst: round robin over tags whose first beat can go
-  assign ready_vec = busy_r & ~blocked_r & ~started_r & (nodata_r | arrived_r);
-
+  // tag order per ID, and the next burst among tags whose first beat can go
   always_comb begin
-    pick_req = ready_vec;
+    ready_vec = ~started_r & (nodata_r | arrived_r);
     if (take_sel) begin
-      pick_req[sel_r.tag] = 1'b0;
-    end
-    for (int tag = 0; tag < READ_TAGS; tag++) begin
-      pick_upper[tag] = pick_req[tag] && (RTAG_W'(tag) >= rr_ptr_r);
+      ready_vec[sel_r.tag] = 1'b0;
     end
   end
 
-  bic_host_axi_prio #(
-      .WIDTH  (READ_TAGS),
-      .HIGHEST(1'b0)
-  ) u_pick_upper (
-      .i_req  (pick_upper),
-      .o_valid(pick_upper_valid),
-      .o_index(pick_upper_index)
-  );
+  always_comb begin
+    for (int tag = 0; tag < READ_TAGS; tag++) begin
+      tag_id[tag] = info_r[tag].id;
+    end
+  end
 
-  bic_host_axi_prio #(
-      .WIDTH  (READ_TAGS),
-      .HIGHEST(1'b0)
-  ) u_pick_any (
-      .i_req  (pick_req),
-      .o_valid(pick_valid),
-      .o_index(pick_any_index)
+  bic_host_axi_order #(
+      .TAGS(READ_TAGS),
+      .ID_W(ID_W)
+  ) u_order (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tag_id     (tag_id),
+      .o_tag_avail  (tag_avail),
+      .o_new_tag    (new_tag),
+      .i_accept     (accept),
+      .i_accept_id  (i_host_arid),
+      .i_ready      (ready_vec),
+      .o_pick_valid (pick_valid),
+      .o_pick_tag   (pick_tag),
+      .i_advance    (take_sel),
+      .i_advance_tag(sel_r.tag),
+      .i_start      (take_sel || start_bypass),
+      .i_start_tag  (cur.tag),
+      .i_release    (done),
+      .i_release_tag(cur.tag),
+      .o_busy       (busy),
+      .o_blocked    (blocked)
   );
-
-  assign pick_tag = pick_upper_valid ? pick_upper_index : pick_any_index;
 
   // engine state
   always_ff @(posedge i_clk) begin
@@ -339,7 +313,6 @@ module bic_host_axi_rd
       act_valid_r <= 1'b0;
       act_pos_r   <= '0;
       sel_valid_r <= 1'b0;
-      rr_ptr_r    <= '0;
     end else begin
       if (!act_valid_r && (take_sel || start_bypass)) begin
         act_valid_r <= !done;
@@ -349,9 +322,6 @@ module bic_host_axi_rd
         act_pos_r   <= act_pos_r + 1'b1;
       end
       sel_valid_r <= pick_valid;
-      if (take_sel) begin
-        rr_ptr_r <= sel_r.tag + 1'b1;
-      end
     end
   end
 
@@ -365,20 +335,10 @@ module bic_host_axi_rd
   // tag flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r           <= '0;
-      blocked_r        <= '0;
-      youngest_r       <= '0;
-      follower_valid_r <= '0;
-      nodata_r         <= '0;
-      arrived_r        <= '0;
-      started_r        <= '0;
+      nodata_r  <= '0;
+      arrived_r <= '0;
+      started_r <= '0;
     end else begin
-      if (done) begin
-        busy_r[cur.tag] <= 1'b0;
-        if (follower_valid_r[cur.tag]) begin
-          blocked_r[follower_r[cur.tag]] <= 1'b0;
-        end
-      end
       if (i_cpl_valid) begin
         nodata_r[i_cpl_tag] <= 1'b1;
       end
@@ -392,19 +352,9 @@ module bic_host_axi_rd
         started_r[cur.tag] <= 1'b1;
       end
       if (accept) begin
-        for (int tag = 0; tag < READ_TAGS; tag++) begin
-          if (leader[tag]) begin
-            youngest_r[tag]       <= 1'b0;
-            follower_valid_r[tag] <= 1'b1;
-          end
-        end
-        busy_r[new_tag]           <= 1'b1;
-        blocked_r[new_tag]        <= new_blocked;
-        youngest_r[new_tag]       <= 1'b1;
-        follower_valid_r[new_tag] <= 1'b0;
-        nodata_r[new_tag]         <= reject;
-        arrived_r[new_tag]        <= 1'b0;
-        started_r[new_tag]        <= 1'b0;
+        nodata_r[new_tag]  <= reject;
+        arrived_r[new_tag] <= 1'b0;
+        started_r[new_tag] <= 1'b0;
       end
     end
   end
@@ -418,11 +368,6 @@ module bic_host_axi_rd
       resp_r[rd_tag] <= AXI_RESP_SLVERR;
     end
     if (accept) begin
-      for (int tag = 0; tag < READ_TAGS; tag++) begin
-        if (leader[tag]) begin
-          follower_r[tag] <= new_tag;
-        end
-      end
       info_r[new_tag].id         <= i_host_arid;
       info_r[new_tag].base       <= reject ? '0 : block_base;
       info_r[new_tag].size_class <= size_class;
@@ -537,13 +482,9 @@ module bic_host_axi_rd
   // the queue storage has no reset, so last is held low while no beat is valid
   assign o_host_rlast  = out_valid && out_head.last;
 
-  assign o_idle = (busy_r == '0) && !land_r && !out_valid;
+  assign o_idle = (busy == '0) && !land_r && !out_valid;
 
 `ifndef SYNTHESIS
-  // acceptance order of every tag, for the order check
-  int unsigned age_r[READ_TAGS];
-  int unsigned age_count_r;
-  logic older_same_id;
   logic in_burst_r;
   logic [ID_W-1:0] burst_id_r;
   logic push_open_r;
@@ -552,14 +493,9 @@ module bic_host_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_count_r <= 0;
       in_burst_r  <= 1'b0;
       push_open_r <= 1'b0;
     end else begin
-      if (accept) begin
-        age_r[new_tag] <= age_count_r;
-        age_count_r <= age_count_r + 1;
-      end
       if (o_host_rvalid && i_host_rready) begin
         in_burst_r <= !o_host_rlast;
         burst_id_r <= o_host_rid;
@@ -571,27 +507,10 @@ module bic_host_axi_rd
     end
   end
 
-  always_comb begin
-    older_same_id = 1'b0;
-    for (int tag = 0; tag < READ_TAGS; tag++) begin
-      if (busy_r[tag] && RTAG_W'(tag) != cur.tag && info_r[tag].id == cur.info.id &&
-          age_r[tag] < age_r[cur.tag]) begin
-        older_same_id = 1'b1;
-      end
-    end
-  end
-
   assign ram_hole = buffer_empty && (slot_valid_r != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shape_bad |-> reject)
   else $error("bic_host_axi_rd: bad burst shape not rejected");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !busy_r[new_tag])
-  else $error("bic_host_axi_rd: tag allocated twice");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take_sel || start_bypass) |-> !older_same_id && !blocked_r[cur.tag])
-  else $error("bic_host_axi_rd: burst started ahead of an older read of its ID");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && push_open_r |->
       cur.tag == push_tag_r)
@@ -615,7 +534,7 @@ module bic_host_axi_rd
   else $error("bic_host_axi_rd: output queue overflow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |->
-      busy_r[rd_tag] && arrival.info.owns && !nodata_r[rd_tag] && !(rd_cold && arrived_r[rd_tag]) &&
+      busy[rd_tag] && arrival.info.owns && !nodata_r[rd_tag] && !(rd_cold && arrived_r[rd_tag]) &&
       i_rd_info.ctx[COLD_CTX_BIT-1:RTAG_W] == '0 && i_rd_info.src == SRC_W'(RD_SRC_HOST) &&
       i_rd_info.beat <= AXI_LEN_W'(class_mask(
       arrival.info.size_class
@@ -634,7 +553,7 @@ module bic_host_axi_rd
   else $error("bic_host_axi_rd: last flag without a beat");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |->
-      busy_r[i_cpl_tag] && !nodata_r[i_cpl_tag] && !arrived_r[i_cpl_tag])
+      busy[i_cpl_tag] && !nodata_r[i_cpl_tag] && !arrived_r[i_cpl_tag])
   else $error("bic_host_axi_rd: completion of a tag not waiting for one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ram_hole)

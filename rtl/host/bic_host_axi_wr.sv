@@ -82,21 +82,19 @@ module bic_host_axi_wr
   } tag_info_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // used by assertions only
+  // used by assertions only, and the B pick already passes over blocked tags
   logic                                          buffer_empty;
   logic       [   AW_COUNT_W-1:0]                aw_count;
+  logic       [   WRITE_TAGS-1:0]                blocked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tag table
-  logic       [   WRITE_TAGS-1:0]                busy_r;
-  logic       [   WRITE_TAGS-1:0]                blocked_r;
-  logic       [   WRITE_TAGS-1:0]                youngest_r;
-  logic       [   WRITE_TAGS-1:0]                follower_valid_r;
+  logic       [   WRITE_TAGS-1:0]                busy;
   logic       [   WRITE_TAGS-1:0]                done_r;
   logic       [   WRITE_TAGS-1:0]                owns_r;
-  logic       [       WTAG_W-1:0]                follower_r       [WRITE_TAGS];
-  tag_info_t                                     info_r           [WRITE_TAGS];
-  logic       [   AXI_RESP_W-1:0]                resp_r           [WRITE_TAGS];
+  tag_info_t                                     info_r        [WRITE_TAGS];
+  logic       [         ID_W-1:0]                tag_id        [WRITE_TAGS];
+  logic       [   AXI_RESP_W-1:0]                resp_r        [WRITE_TAGS];
 
   // address queue and the write at its head
   aw_t                                           aw_in;
@@ -133,14 +131,12 @@ module bic_host_axi_wr
   logic                                          defer_r;
   cfg_t                                          check_cfg;
   logic       [    BUF_IDX_W-1:0]                store_slot;
-  logic       [   WRITE_TAGS-1:0]                leader;
-  logic                                          new_blocked;
 
   // data out toward memory
   logic       [   WRITE_TAGS-1:0]                granted_r;
-  logic       [    BUF_IDX_W-1:0]                tag_base         [WRITE_TAGS];
-  logic       [      CLASS_W-1:0]                tag_class        [WRITE_TAGS];
-  logic       [       LINE_W-1:0]                tag_len          [WRITE_TAGS];
+  logic       [    BUF_IDX_W-1:0]                tag_base      [WRITE_TAGS];
+  logic       [      CLASS_W-1:0]                tag_class     [WRITE_TAGS];
+  logic       [       LINE_W-1:0]                tag_len       [WRITE_TAGS];
   logic                                          ram_read;
   logic       [    BUF_IDX_W-1:0]                ram_raddr;
   logic       [STRB_W+DATA_W-1:0]                ram_rdata;
@@ -152,16 +148,10 @@ module bic_host_axi_wr
 
   // responses
   logic       [   WRITE_TAGS-1:0]                b_ready_vec;
-  logic       [   WRITE_TAGS-1:0]                b_bypass_vec;
   logic                                          b_bypass;
-  logic       [   WRITE_TAGS-1:0]                b_upper;
-  logic                                          b_upper_valid;
-  logic       [       WTAG_W-1:0]                b_upper_index;
-  logic                                          b_any_valid;
-  logic       [       WTAG_W-1:0]                b_any_index;
+  logic                                          b_valid;
   logic       [       WTAG_W-1:0]                b_tag;
   logic                                          b_load;
-  logic       [       WTAG_W-1:0]                b_ptr_r;
   logic                                          bvalid_r;
   logic       [         ID_W-1:0]                bid_r;
   logic       [   AXI_RESP_W-1:0]                bresp_r;
@@ -221,15 +211,6 @@ module bic_host_axi_wr
       .o_line_hi  (line_hi),
       .o_start    (start),
       .o_class    (size_class)
-  );
-
-  bic_host_axi_prio #(
-      .WIDTH  (WRITE_TAGS),
-      .HIGHEST(1'b0)
-  ) u_free_tag (
-      .i_req  (~busy_r),
-      .o_valid(tag_avail),
-      .o_index(new_tag)
   );
 
   bic_host_axi_alloc #(
@@ -308,18 +289,6 @@ module bic_host_axi_wr
   );
 
   // acceptance
-  always_comb begin
-    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-      leader[tag] = busy_r[tag] && youngest_r[tag] && (info_r[tag].id == head.id);
-    end
-    new_blocked = 1'b0;
-    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-      if (leader[tag] && !(b_load && b_tag == WTAG_W'(tag))) begin
-        new_blocked = 1'b1;
-      end
-    end
-  end
-
   assign o_acc_valid       = accept;
   assign o_acc_reject      = reject;
   assign o_acc_req.tag     = {1'b1, new_tag};
@@ -383,51 +352,54 @@ module bic_host_axi_wr
       .o_busy        (stream_busy)
   );
 
-  // write responses, round robin over tags that are done and first of their ID
+  // tag order per ID, and write responses among tags that are done
   // a memory response of a tag that is first of its ID competes in the cycle it arrives
   always_comb begin
-    b_bypass_vec = '0;
-    b_bypass_vec[i_rsp_tag] = i_rsp_valid;
-  end
-
-  assign b_ready_vec = busy_r & ~blocked_r & (done_r | b_bypass_vec);
-
-  always_comb begin
-    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-      b_upper[tag] = b_ready_vec[tag] && (WTAG_W'(tag) >= b_ptr_r);
+    b_ready_vec = done_r;
+    if (i_rsp_valid) begin
+      b_ready_vec[i_rsp_tag] = 1'b1;
     end
   end
 
-  bic_host_axi_prio #(
-      .WIDTH  (WRITE_TAGS),
-      .HIGHEST(1'b0)
-  ) u_b_upper (
-      .i_req  (b_upper),
-      .o_valid(b_upper_valid),
-      .o_index(b_upper_index)
+  always_comb begin
+    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
+      tag_id[tag] = info_r[tag].id;
+    end
+  end
+
+  bic_host_axi_order #(
+      .TAGS(WRITE_TAGS),
+      .ID_W(ID_W)
+  ) u_order (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tag_id     (tag_id),
+      .o_tag_avail  (tag_avail),
+      .o_new_tag    (new_tag),
+      .i_accept     (accept),
+      .i_accept_id  (head.id),
+      .i_ready      (b_ready_vec),
+      .o_pick_valid (b_valid),
+      .o_pick_tag   (b_tag),
+      .i_advance    (b_load),
+      .i_advance_tag(b_tag),
+      .i_start      (b_load),
+      .i_start_tag  (b_tag),
+      .i_release    (b_load),
+      .i_release_tag(b_tag),
+      .o_busy       (busy),
+      .o_blocked    (blocked)
   );
 
-  bic_host_axi_prio #(
-      .WIDTH  (WRITE_TAGS),
-      .HIGHEST(1'b0)
-  ) u_b_any (
-      .i_req  (b_ready_vec),
-      .o_valid(b_any_valid),
-      .o_index(b_any_index)
-  );
-
-  assign b_tag    = b_upper_valid ? b_upper_index : b_any_index;
-  assign b_load   = b_any_valid && (!bvalid_r || i_host_bready);
+  assign b_load   = b_valid && (!bvalid_r || i_host_bready);
   assign b_bypass = i_rsp_valid && (b_tag == i_rsp_tag);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bvalid_r <= 1'b0;
-      b_ptr_r  <= '0;
     end else begin
       if (b_load) begin
         bvalid_r <= 1'b1;
-        b_ptr_r  <= b_tag + 1'b1;
       end else if (i_host_bready) begin
         bvalid_r <= 1'b0;
       end
@@ -454,20 +426,10 @@ module bic_host_axi_wr
   // tag flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r           <= '0;
-      blocked_r        <= '0;
-      youngest_r       <= '0;
-      follower_valid_r <= '0;
-      done_r           <= '0;
-      owns_r           <= '0;
-      granted_r        <= '0;
+      done_r    <= '0;
+      owns_r    <= '0;
+      granted_r <= '0;
     end else begin
-      if (b_load) begin
-        busy_r[b_tag] <= 1'b0;
-        if (follower_valid_r[b_tag]) begin
-          blocked_r[follower_r[b_tag]] <= 1'b0;
-        end
-      end
       if (i_cpl_valid) begin
         done_r[i_cpl_tag] <= 1'b1;
         owns_r[i_cpl_tag] <= 1'b0;
@@ -482,19 +444,9 @@ module bic_host_axi_wr
         granted_r[i_wgrant_tag] <= 1'b1;
       end
       if (accept) begin
-        for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-          if (leader[tag]) begin
-            youngest_r[tag]       <= 1'b0;
-            follower_valid_r[tag] <= 1'b1;
-          end
-        end
-        busy_r[new_tag]           <= 1'b1;
-        blocked_r[new_tag]        <= new_blocked;
-        youngest_r[new_tag]       <= 1'b1;
-        follower_valid_r[new_tag] <= 1'b0;
-        done_r[new_tag]           <= reject;
-        owns_r[new_tag]           <= !reject;
-        granted_r[new_tag]        <= 1'b0;
+        done_r[new_tag]    <= reject;
+        owns_r[new_tag]    <= !reject;
+        granted_r[new_tag] <= 1'b0;
       end
     end
   end
@@ -508,11 +460,6 @@ module bic_host_axi_wr
       resp_r[i_rsp_tag] <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
     if (accept) begin
-      for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-        if (leader[tag]) begin
-          follower_r[tag] <= new_tag;
-        end
-      end
       info_r[new_tag].id               <= head.id;
       info_r[new_tag].block.base       <= base_cur;
       info_r[new_tag].block.size_class <= size_class;
@@ -522,41 +469,12 @@ module bic_host_axi_wr
   end
 
   assign o_id_of_tag = info_r[i_id_tag].id;
-  assign o_idle = (busy_r == '0) && !defer_r && !bvalid_r && !stream_busy;
+  assign o_idle = (busy == '0) && !defer_r && !bvalid_r && !stream_busy;
 
 `ifndef SYNTHESIS
-  int unsigned age_r[WRITE_TAGS];
-  int unsigned age_count_r;
-  logic older_same_id;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      age_count_r <= 0;
-    end else if (accept) begin
-      age_r[new_tag] <= age_count_r;
-      age_count_r <= age_count_r + 1;
-    end
-  end
-
-  always_comb begin
-    older_same_id = 1'b0;
-    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-      if (busy_r[tag] && WTAG_W'(tag) != b_tag && info_r[tag].id == info_r[b_tag].id &&
-          age_r[tag] < age_r[b_tag]) begin
-        older_same_id = 1'b1;
-      end
-    end
-  end
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_empty |->
-      (busy_r & owns_r) == '0 && !head_owns_r)
+      (busy & owns_r) == '0 && !head_owns_r)
   else $error("bic_host_axi_wr: buffered write without a buffer block");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !busy_r[new_tag])
-  else $error("bic_host_axi_wr: tag allocated twice");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> !older_same_id)
-  else $error("bic_host_axi_wr: B ahead of an older write of its ID");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_bvalid && !i_host_bready |=>
       o_host_bvalid && $stable(
@@ -572,16 +490,16 @@ module bic_host_axi_wr
   else $error("bic_host_axi_wr: WLAST does not match AWLEN");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgrant_valid |->
-      busy_r[i_wgrant_tag] && owns_r[i_wgrant_tag] && !granted_r[i_wgrant_tag] &&
+      busy[i_wgrant_tag] && owns_r[i_wgrant_tag] && !granted_r[i_wgrant_tag] &&
       !done_r[i_wgrant_tag])
   else $error("bic_host_axi_wr: grant for a tag without buffered data");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |->
-      busy_r[i_rsp_tag] && granted_r[i_rsp_tag] && !owns_r[i_rsp_tag] && !done_r[i_rsp_tag])
+      busy[i_rsp_tag] && granted_r[i_rsp_tag] && !owns_r[i_rsp_tag] && !done_r[i_rsp_tag])
   else $error("bic_host_axi_wr: memory response for a tag not streamed");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |->
-      busy_r[i_cpl_tag] && !granted_r[i_cpl_tag] && !done_r[i_cpl_tag])
+      busy[i_cpl_tag] && !granted_r[i_cpl_tag] && !done_r[i_cpl_tag])
   else $error("bic_host_axi_wr: completion of a tag not waiting for one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(aw_count) <= AW_DEPTH)

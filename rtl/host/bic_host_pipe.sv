@@ -115,11 +115,10 @@ module bic_host_pipe
   localparam int LOOK_PORTS = 4;
   localparam int FILL_W = $clog2(DISPATCH_DEPTH + 1);
 
-  logic run_r;
-
+  logic s1_valid_nxt;
+  stage_op_t s1_nxt;
   logic s1_valid_r;
   stage_op_t s1_r;
-  stage_op_t s1_nxt;
   logic s2_valid_r;
   stage_op_t s2_r;
   logic s3_valid_r;
@@ -179,95 +178,57 @@ module bic_host_pipe
   logic s3_cpl_valid;
   logic s3_counted;
   logic decide_idle;
-  logic [TAGS-1:0] counted_r;
   /* verilator lint_off UNUSEDSIGNAL */  // the log names the tag in the low bits of the id
   err_rec_t log_err;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= 1'b0;
-    end else begin
-      run_r <= 1'b1;
-    end
-  end
-
-  // dispatch room: every host op of a direction in flight may still need a FIFO slot
+  // stage 1 sources: replays, then migration ops, then intake
+  logic take_replay;
+  logic take_intake;
   logic [1:0] reads_in_flight;
   logic [1:0] writes_in_flight;
-  logic room_read;
-  logic room_write;
-  logic can_load;
-  logic take_replay;
-  logic take_mig;
-  logic take_intake;
 
   always_comb begin
     reads_in_flight = 2'(s1_valid_r && s1_r.host && !s1_r.write) +
         2'(s2_valid_r && s2_r.host && !s2_r.write) + 2'(s3_valid_r && s3_r.host && !s3_r.write);
     writes_in_flight = 2'(s1_valid_r && s1_r.host && s1_r.write) +
         2'(s2_valid_r && s2_r.host && s2_r.write) + 2'(s3_valid_r && s3_r.host && s3_r.write);
-    room_read = (rd_fifo_count + FILL_W'(reads_in_flight)) < FILL_W'(DISPATCH_DEPTH);
-    room_write = (wr_fifo_count + FILL_W'(writes_in_flight)) < FILL_W'(DISPATCH_DEPTH);
   end
 
-  // source select: replays, then migration ops, then intake
-  // A migration op that waited behind a replay goes first in the next load cycle. Retry and
-  // fill wake-ups can keep a replay ready in every cycle, and a commit stuck behind them
-  // would keep its pins and slot, which is what those replays wait for.
-  logic mig_turn_r;
-
-  assign can_load = run_r && !i_mc_hold;
-  assign take_replay = can_load && replay_valid && (replay_tag[TAG_W-1] ? room_write : room_read) &&
-      !(mig_turn_r && i_mg_op_valid);
-  assign o_mg_op_ready = can_load && !take_replay;
-  assign take_mig = o_mg_op_ready && i_mg_op_valid;
-  assign o_iq_ready = can_load && !replay_valid && !i_mg_op_valid && room_read && room_write &&
-      !load_stop && !backlog_any;
-  assign take_intake = o_iq_ready && i_iq_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mig_turn_r <= 1'b0;
-    end else if (can_load) begin
-      mig_turn_r <= take_replay && i_mg_op_valid;
-    end
-  end
-
-  always_comb begin
-    s1_nxt = '0;
-    if (take_replay) begin
-      s1_nxt.host    = 1'b1;
-      s1_nxt.op      = replay_tag[TAG_W-1] ? OP_HOST_WRITE : OP_HOST_READ;
-      s1_nxt.tag     = replay_tag;
-      s1_nxt.write   = replay_tag[TAG_W-1];
-      s1_nxt.page    = replay_page;
-      s1_nxt.line_lo = replay_line_lo;
-      s1_nxt.line_hi = replay_line_hi;
-      s1_nxt.seq     = replay_seq;
-      s1_nxt.err     = replay_err;
-      s1_nxt.cause   = replay_cause;
-      s1_nxt.cache   = !replay_err;
-      s1_nxt.count   = !counted_r[replay_tag];
-    end else if (take_mig) begin
-      s1_nxt.op    = i_mg_op.op;
-      s1_nxt.page  = i_mg_op.page;
-      s1_nxt.slot  = i_mg_op.slot;
-      s1_nxt.entry = i_mg_op.entry;
-      s1_nxt.cache = 1'b1;
-    end else begin
-      s1_nxt.host    = 1'b1;
-      s1_nxt.op      = i_iq.write ? OP_HOST_WRITE : OP_HOST_READ;
-      s1_nxt.tag     = i_iq.tag;
-      s1_nxt.write   = i_iq.write;
-      s1_nxt.page    = i_iq.page;
-      s1_nxt.line_lo = i_iq.line_lo;
-      s1_nxt.line_hi = i_iq.line_hi;
-      s1_nxt.seq     = load_seq;
-      s1_nxt.cache   = 1'b1;
-      s1_nxt.count   = 1'b1;
-    end
-  end
+  bic_host_pipe_load #(
+      .DISPATCH_DEPTH(DISPATCH_DEPTH)
+  ) u_load (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_mc_hold         (i_mc_hold),
+      .i_replay_valid    (replay_valid),
+      .i_replay_tag      (replay_tag),
+      .i_replay_page     (replay_page),
+      .i_replay_line_lo  (replay_line_lo),
+      .i_replay_line_hi  (replay_line_hi),
+      .i_replay_seq      (replay_seq),
+      .i_replay_err      (replay_err),
+      .i_replay_cause    (replay_cause),
+      .o_take_replay     (take_replay),
+      .i_mg_op_valid     (i_mg_op_valid),
+      .i_mg_op           (i_mg_op),
+      .o_mg_op_ready     (o_mg_op_ready),
+      .i_iq_valid        (i_iq_valid),
+      .i_iq              (i_iq),
+      .o_iq_ready        (o_iq_ready),
+      .o_take_intake     (take_intake),
+      .i_load_seq        (load_seq),
+      .i_load_stop       (load_stop),
+      .i_backlog_any     (backlog_any),
+      .i_reads_in_flight (reads_in_flight),
+      .i_writes_in_flight(writes_in_flight),
+      .i_rd_count        (rd_fifo_count),
+      .i_wr_count        (wr_fifo_count),
+      .i_counted         (s3_counted),
+      .i_counted_tag     (s3_r.tag),
+      .o_load_valid      (s1_valid_nxt),
+      .o_load_op         (s1_nxt)
+  );
 
   // stage registers
   always_ff @(posedge i_clk) begin
@@ -277,7 +238,7 @@ module bic_host_pipe
       s3_valid_r  <= 1'b0;
       s3_killed_r <= 1'b0;
     end else begin
-      s1_valid_r  <= take_replay || take_mig || take_intake;
+      s1_valid_r  <= s1_valid_nxt;
       s2_valid_r  <= s1_valid_r;
       s3_valid_r  <= s2_valid_r;
       s3_killed_r <= park_valid[0];
@@ -458,20 +419,6 @@ module bic_host_pipe
   assign o_cold_loc = i_mc_rsp.entry.loc;
   assign o_cold_len = i_mc_rsp.entry.len;
 
-  // a hit counts once per accepted request, also when stage 2 parked it
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      counted_r <= '0;
-    end else begin
-      if (take_intake) begin
-        counted_r[i_iq.tag] <= 1'b0;
-      end
-      if (s3_counted) begin
-        counted_r[s3_r.tag] <= 1'b1;
-      end
-    end
-  end
-
   // slot creation: every issued request of the page, including the two behind it
   logic [TAGS-1:0] s1_onehot;
   logic [TAGS-1:0] s2_onehot;
@@ -608,50 +555,9 @@ module bic_host_pipe
     end
   endgenerate
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r |-> !o_iq_ready && !o_mg_op_ready)
-  else $error("bic_host_pipe: intake ready out of reset");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_intake |-> !backlog_any)
-  else $error("bic_host_pipe: intake while error records wait");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |-> s3_r.count || counted_r[s3_r.tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |->
+      s3_r.count || u_load.counted_r[s3_r.tag])
   else $error("bic_host_pipe: cold read never counted");
-
-  // pin ownership: every pin in the cache belongs to exactly one live slot, and only that
-  // slot unpins it
-  logic [SLOTS-1:0] slot_pin_r;
-  logic unpin_valid;
-
-  assign unpin_valid = o_mg_op_rsp_valid && (s3_r.op == OP_MIG_WRITE || s3_r.op == OP_MIG_UNPIN) &&
-      o_mg_op_rsp.status == MC_HIT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_pin_r <= '0;
-    end else begin
-      if (unpin_valid) begin
-        slot_pin_r[s3_r.slot] <= 1'b0;
-      end
-      if (o_mc_s3_pin) begin
-        slot_pin_r[create_slot] <= 1'b1;
-      end
-    end
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mc_s3_pin == create_valid)
-  else $error("bic_host_pipe: slot created without its pin, or pin set without a slot");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mc_s3_pin |-> !slot_live[create_slot] && s3_slot_match == '0)
-  else $error("bic_host_pipe: pin set for a page that a live slot holds");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_valid_r && s3_r.host && i_mc_rsp_valid && i_mc_rsp.status == MC_HIT && i_mc_rsp.pinned |->
-      s3_slot_match != '0)
-  else $error("bic_host_pipe: page %0h pinned in the cache without a live slot", s3_r.page);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpin_valid |-> slot_pin_r[s3_r.slot])
-  else $error("bic_host_pipe: unpin by slot %0d that holds no pin", s3_r.slot);
 `endif
 
 endmodule

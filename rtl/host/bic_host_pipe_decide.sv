@@ -316,11 +316,11 @@ module bic_host_pipe_decide
       host_write_r <= '0;
       hot_valid_r  <= 1'b0;
     end else begin
-      stat_r       <= stat_nxt;
+      stat_r <= stat_nxt;
       // a write to the frame abandons a demotion, and a parked one raises a promotion's class
       host_write_r <= (decision == DECIDE_WRITE || decision == DECIDE_PARK_SLOT) ?
           i_slot_match : '0;
-      hot_valid_r  <= o_counted;
+      hot_valid_r <= o_counted;
     end
   end
 
@@ -395,6 +395,42 @@ module bic_host_pipe_decide
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |-> !i_s3.tag[TAG_W-1])
   else $error("bic_host_pipe_decide: cold read for a write tag");
+
+  // pin ownership: every pin in the cache belongs to exactly one live slot, and only that
+  // slot unpins it
+  logic [SLOTS-1:0] slot_pin_r;
+  logic unpin_valid;
+
+  assign unpin_valid = o_mg_op_rsp_valid && (i_s3.op == OP_MIG_WRITE || i_s3.op == OP_MIG_UNPIN) &&
+      o_mg_op_rsp.status == MC_HIT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_pin_r <= '0;
+    end else begin
+      if (unpin_valid) begin
+        slot_pin_r[i_s3.slot] <= 1'b0;
+      end
+      if (o_mc_s3_pin) begin
+        slot_pin_r[o_create_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mc_s3_pin == o_create_valid)
+  else $error("bic_host_pipe_decide: slot created without its pin, or pin set without a slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mc_s3_pin |-> !i_slot_live[o_create_slot] && !s3_slot_hit)
+  else $error("bic_host_pipe_decide: pin set for a page that a live slot holds");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_s3_valid && i_s3.host && i_s3.cache && i_mc_rsp.status == MC_HIT && i_mc_rsp.pinned |->
+      s3_slot_hit)
+  else $error("bic_host_pipe_decide: page %0h pinned in the cache without a live slot", i_s3.page);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpin_valid |-> slot_pin_r[i_s3.slot])
+  else $error("bic_host_pipe_decide: unpin by slot %0d that holds no pin", i_s3.slot);
 `endif
 
 endmodule

@@ -3,7 +3,8 @@ BUILD := $(ROOT)/build/unit_hazard
 RTL   := $(ROOT)/rtl/pkg/bic_pkg.sv $(ROOT)/rtl/host/bic_host_pkg.sv \
          $(ROOT)/rtl/common/bic_fifo.sv \
          $(ROOT)/rtl/host/bic_hazard_table.sv $(ROOT)/rtl/host/bic_hazard_slots.sv \
-         $(ROOT)/rtl/host/bic_host_pipe_decide.sv $(ROOT)/rtl/host/bic_host_pipe_log.sv \
+         $(ROOT)/rtl/host/bic_host_pipe_decide.sv $(ROOT)/rtl/host/bic_host_pipe_load.sv \
+         $(ROOT)/rtl/host/bic_host_pipe_log.sv \
          $(ROOT)/rtl/host/bic_host_pipe.sv
 TB    := bic_hazard_tb.sv
 
