@@ -47,9 +47,11 @@ cycle, so read data reaches the host two cycles after the memory returns it. A h
 follows the same path to the memory AW in cycle 4. While the W stream is idle, the write
 buffer keeps the first beat of a write that has not been granted yet in its output
 register, so when that write is granted its first W beat leaves together with its AW. The
-held beat belongs to the host write in pipeline stage 2 when there is one, because that
-write is granted in the next cycle, and otherwise to the oldest accepted write not yet
-granted. Writes queued back to back therefore each reach W three cycles after acceptance.
+held beat belongs to the host write in pipeline stage 2, because that write is granted in
+the next cycle. With no beat held, the buffer reads at the write tag that stage 3 or its
+dispatch queue offers to the memory port, and a write granted then sends its first W beat
+one cycle after its AW. Writes queued back to back each reach W three cycles after
+acceptance.
 The memory port takes such a beat whenever no granted burst waits for data, even while
 its W output register still holds the previous beat. A memory B moves from the memory port's broadcast register to the host B output
 register in the next cycle, two cycles after the memory B.

@@ -10,8 +10,6 @@ module bic_host_axi_stream
     input  logic [       LINE_W-1:0] i_len         [WRITE_TAGS],
     input  logic [   WRITE_TAGS-1:0] i_owns,
     input  logic [   WRITE_TAGS-1:0] i_granted,
-    input  logic                     i_accept_valid,
-    input  logic [       WTAG_W-1:0] i_accept_tag,
     input  logic                     i_wgrant_valid,
     input  logic [       WTAG_W-1:0] i_wgrant_tag,
     input  logic                     i_next_valid,
@@ -49,9 +47,7 @@ module bic_host_axi_stream
   // used by assertions only
   logic                       grant_ready;
   logic                       out_ready;
-  logic                       order_ready;
   logic   [GRANT_COUNT_W-1:0] grant_count;
-  logic   [GRANT_COUNT_W-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                       queued_valid;
@@ -79,11 +75,6 @@ module bic_host_axi_stream
   logic                       early_take;
   logic                       land_nxt;
   logic                       land_r;
-  logic                       order_valid;
-  logic   [       WTAG_W-1:0] order_tag;
-  logic                       order_pop;
-  logic                       grant_head;
-  logic                       cand_valid;
   logic                       next_fetch;
   logic   [       WTAG_W-1:0] idle_tag;
   logic                       hold_valid_r;
@@ -120,47 +111,24 @@ module bic_host_axi_stream
   );
 
   assign grant_valid = queued_valid || i_wgrant_valid;
-  assign grant_tag   = queued_valid ? queued_tag : i_wgrant_tag;
+  assign grant_tag = queued_valid ? queued_tag : i_wgrant_tag;
   assign stream_take = !stream_valid_r && grant_valid;
-  assign stream_tag  = stream_valid_r ? stream_tag_r : grant_tag;
+  assign stream_tag = stream_valid_r ? stream_tag_r : grant_tag;
   assign stream_info = stream_valid_r ? stream_info_r : tag_block(grant_tag);
   assign stream_beat = stream_valid_r ? stream_beat_r : '0;
   assign stream_last = (stream_beat == stream_info.len);
   assign stream_busy = stream_valid_r || queued_valid;
-  assign out_credit  = (32'(out_count) + 32'(land_r)) < OUT_DEPTH;
+  assign out_credit = (32'(out_count) + 32'(land_r)) < OUT_DEPTH;
 
-  // oldest accepted write still holding unstreamed data, the likely next grant
-  // the queue only gives hints, so a push into a full queue is dropped; the head leaves in the
-  // cycle of its own grant, so the next write's first beat can be fetched in the cycle after
-  assign grant_head  = i_wgrant_valid && (i_wgrant_tag == order_tag);
-  assign order_pop   = order_valid && (i_granted[order_tag] || !i_owns[order_tag] || grant_head);
-  assign cand_valid  = order_valid && i_owns[order_tag] && !i_granted[order_tag];
-
-  bic_fifo #(
-      .WIDTH(WTAG_W),
-      .DEPTH(WRITE_TAGS)
-  ) u_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_accept_valid),
-      .o_ready(order_ready),
-      .i_data (i_accept_tag),
-      .o_valid(order_valid),
-      .i_ready(order_pop),
-      .o_data (order_tag),
-      .o_count(order_count)
-  );
-
-  // while the stream is idle the RAM output holds the first beat of the likely next grant,
-  // so a matching grant can hand that beat over in its own cycle; the RAM enable and address
-  // never wait for the grant valid, which arrives late in the cycle
-  // The write in pipeline stage 2 is fetched over a held beat, because it dispatches in the
-  // next cycle. The replaced beat is still on the RAM output in this cycle, so a grant for it
-  // takes it early or else streams it from the start.
+  // While the stream is idle the RAM output holds the first beat of the write in pipeline
+  // stage 2, which dispatches in the next cycle, so its grant can hand that beat over in its
+  // own cycle. A beat held for an earlier write is still on the RAM output in the cycle it is
+  // replaced, so a grant for that write takes it early or else streams it from the start.
+  // With no beat held the RAM reads at the tag offered to the memory port, which comes from
+  // registers, so the address and the enable never wait for the late grant valid.
   assign next_fetch = i_next_valid && i_owns[i_next_tag] && !i_granted[i_next_tag] &&
       !(hold_valid_r && hold_tag_r == i_next_tag);
-  assign idle_tag = next_fetch ? i_next_tag :
-      (hold_valid_r ? hold_tag_r : (cand_valid ? order_tag : i_wgrant_tag));
+  assign idle_tag = next_fetch ? i_next_tag : (hold_valid_r ? hold_tag_r : i_wgrant_tag);
   assign o_ram_raddr = stream_busy ? (stream_info.base | BUF_IDX_W'(stream_beat)) :
       i_base[idle_tag];
   assign o_ram_read = out_credit && (stream_busy || !hold_valid_r || next_fetch);
@@ -201,7 +169,7 @@ module bic_host_axi_stream
       if (stream_busy) begin
         hold_valid_r <= hold_valid_r && !o_ram_read;
       end else if (o_ram_read) begin
-        hold_valid_r <= !hit_read && (next_fetch || cand_valid);
+        hold_valid_r <= !hit_read && next_fetch;
       end else begin
         hold_valid_r <= hold_valid_r && !direct && i_owns[hold_tag_r];
       end

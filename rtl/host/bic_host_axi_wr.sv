@@ -332,8 +332,6 @@ module bic_host_axi_wr
       .i_len         (tag_len),
       .i_owns        (owns_r),
       .i_granted     (granted_r),
-      .i_accept_valid(accept && !reject),
-      .i_accept_tag  (new_tag),
       .i_wgrant_valid(i_wgrant_valid),
       .i_wgrant_tag  (i_wgrant_tag),
       .i_next_valid  (i_next_write_valid),
