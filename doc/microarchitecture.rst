@@ -14,8 +14,9 @@ Request pipeline
 Every host request takes a tag at acceptance and enters one intake queue in acceptance
 order. The request pipeline in ``bic_host_pipe`` takes one operation per cycle from three
 sources, highest first: replays from the hazard table, metadata operations of the
-migration engine, and the intake queue. It has three stages. The stage 3 decision and the
-memory dispatch are in ``bic_host_pipe_decide``, and the error records of the pipeline in
+migration engine, and the intake queue. It has three stages. The source choice and the
+operation loaded into stage 1 are in ``bic_host_pipe_load``, the stage 3 decision and the
+memory dispatch in ``bic_host_pipe_decide``, and the error records of the pipeline in
 ``bic_host_pipe_log``.
 
 .. list-table::
@@ -48,9 +49,11 @@ cycle, so read data reaches the host two cycles after the memory returns it. A h
 follows the same path to the memory AW in cycle 4. While the W stream is idle, the write
 buffer keeps the first beat of a write that has not been granted yet in its output
 register, so when that write is granted its first W beat leaves together with its AW. The
-held beat belongs to the host write in pipeline stage 2 when there is one, because that
-write is granted in the next cycle, and otherwise to the oldest accepted write not yet
-granted. Writes queued back to back therefore each reach W three cycles after acceptance.
+held beat belongs to the host write in pipeline stage 2, because that write is granted in
+the next cycle. With no beat held, the buffer reads at the write tag that stage 3 or its
+dispatch queue offers to the memory port, and a write granted then sends its first W beat
+one cycle after its AW. Writes queued back to back each reach W three cycles after
+acceptance.
 The memory port takes such a beat whenever no granted burst waits for data, even while
 its W output register still holds the previous beat. A memory B moves from the memory port's broadcast register to the host B output
 register in the next cycle, two cycles after the memory B.
@@ -150,7 +153,9 @@ the write at the head of that queue. The write and read buffers (128 beats each)
 handed out in aligned blocks of the next power of two at or above the beat count, from a
 free bitmap whose lowest and highest free block of every size are registered each cycle.
 Blocks are freed out of order, so a parked request never blocks the others. Per-ID order
-is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. A
+is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. Both
+halves take their free tag, this chain and the round-robin choice of the next response from
+one ``bic_host_axi_order`` instance each. A
 hot read beat that arrives for the tag at the head of R goes straight from the memory
 port's broadcast register to the R output register. Rejected requests take a tag for
 ordering but no buffer space, and their beats are generated or discarded on the fly.
