@@ -2,8 +2,7 @@ module bic_hazard_table
   import bic_pkg::*;
 #(
     parameter int PARK_PORTS = 2,
-    parameter int DONE_PORTS = 3,
-    parameter int LOOK_PORTS = 3
+    parameter int DONE_PORTS = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -62,10 +61,11 @@ module bic_hazard_table
     output err_cause_e              o_replay_cause,
     input  logic                    i_replay_take,
 
-    // request fields by tag, kept until the tag is loaded again
-    input  logic [LOOK_PORTS-1:0][ TAG_W-1:0] i_look_tag,
-    output logic [LOOK_PORTS-1:0][PAGE_W-1:0] o_look_page,
-    output logic [LOOK_PORTS-1:0][LINE_W-1:0] o_look_line_lo,
+    // request fields by tag, read a cycle after the tag and kept until it is loaded again
+    input  logic              i_look_valid,
+    input  logic [ TAG_W-1:0] i_look_tag,
+    output logic [PAGE_W-1:0] o_look_page,
+    output logic [LINE_W-1:0] o_look_line_lo,
 
     // entry state
     output logic [TAGS-1:0] o_busy,
@@ -87,6 +87,12 @@ module bic_hazard_table
     ENTRY_PARKED = 2'd2,
     ENTRY_READY  = 2'd3
   } entry_state_e;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    logic [LINE_W-1:0] line_lo;
+    logic [LINE_W-1:0] line_hi;
+  } fields_t;
 
   typedef enum logic [1:0] {
     PARK_TAG   = 2'd0,
@@ -326,14 +332,6 @@ module bic_hazard_table
 
   assign o_load_stop = load_stop_r;
 
-  // field lookups
-  always_comb begin
-    for (int p = 0; p < LOOK_PORTS; p++) begin
-      o_look_page[p]    = page_r[i_look_tag[p]];
-      o_look_line_lo[p] = line_lo_r[i_look_tag[p]];
-    end
-  end
-
   // replay pick, first stage: oldest ready entry of each group of eight
   logic [TAGS-1:0] eligible;
   logic [GROUPS-1:0] group_valid_r;
@@ -418,11 +416,15 @@ module bic_hazard_table
     final_seq   = level_seq[0];
   end
 
+  logic pick_load;
+
+  assign pick_load = !pick_valid_r || i_replay_take;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       pick_tag_r   <= '0;
-    end else if (!pick_valid_r || i_replay_take) begin
+    end else if (pick_load) begin
       pick_valid_r <= final_valid;
       pick_tag_r   <= final_tag;
     end
@@ -430,16 +432,61 @@ module bic_hazard_table
 
   // the sequence number travels with the pick, to avoid a 128-way read of seq_r
   always_ff @(posedge i_clk) begin
-    if (!pick_valid_r || i_replay_take) begin
+    if (pick_load) begin
       pick_seq_r <= final_seq;
     end
   end
 
+  // field copies
+  // The compared fields stay in flops, and two RAM copies serve the reads by tag: one is
+  // read with the pick, the other for the error log. A ready or parked entry is never
+  // loaded, so the copy read with the pick holds its fields until the replay is taken.
+  fields_t load_fields;
+  fields_t replay_fields;
+  /* verilator lint_off UNUSEDSIGNAL */  // the error log reads no line_hi
+  fields_t look_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    load_fields.page    = i_load_req.page;
+    load_fields.line_lo = i_load_req.line_lo;
+    load_fields.line_hi = i_load_req.line_hi;
+  end
+
+  bic_ram_1r1w #(
+      .WIDTH($bits(fields_t)),
+      .DEPTH(TAGS)
+  ) u_replay_fields (
+      .i_clk  (i_clk),
+      .i_re   (pick_load),
+      .i_raddr(final_tag),
+      .o_rdata(replay_fields),
+      .i_we   (i_load_valid && !i_load_replay),
+      .i_waddr(i_load_req.tag),
+      .i_wdata(load_fields)
+  );
+
+  bic_ram_1r1w #(
+      .WIDTH($bits(fields_t)),
+      .DEPTH(TAGS)
+  ) u_look_fields (
+      .i_clk  (i_clk),
+      .i_re   (i_look_valid),
+      .i_raddr(i_look_tag),
+      .o_rdata(look_fields),
+      .i_we   (i_load_valid && !i_load_replay),
+      .i_waddr(i_load_req.tag),
+      .i_wdata(load_fields)
+  );
+
+  assign o_look_page      = look_fields.page;
+  assign o_look_line_lo   = look_fields.line_lo;
+
   assign o_replay_valid   = pick_valid_r;
   assign o_replay_tag     = pick_tag_r;
-  assign o_replay_page    = page_r[pick_tag_r];
-  assign o_replay_line_lo = line_lo_r[pick_tag_r];
-  assign o_replay_line_hi = line_hi_r[pick_tag_r];
+  assign o_replay_page    = replay_fields.page;
+  assign o_replay_line_lo = replay_fields.line_lo;
+  assign o_replay_line_hi = replay_fields.line_hi;
   assign o_replay_seq     = pick_seq_r;
   assign o_replay_err     = err_r[pick_tag_r];
   assign o_replay_cause   = cause_r[pick_tag_r];
@@ -490,6 +537,11 @@ module bic_hazard_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid_r |-> pick_seq_r == seq_r[pick_tag_r])
   else $error("bic_hazard_table: replay pick carries the wrong sequence number");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> o_replay_page == page_r[pick_tag_r] &&
+      o_replay_line_lo == line_lo_r[pick_tag_r] && o_replay_line_hi == line_hi_r[pick_tag_r])
+  else $error("bic_hazard_table: replay fields differ from the entry");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_take |-> pick_valid_r)
   else $error("bic_hazard_table: take without a pick");

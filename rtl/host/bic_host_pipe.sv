@@ -112,7 +112,6 @@ module bic_host_pipe
 
   localparam int PARK_PORTS = 2;
   localparam int DONE_PORTS = 4;
-  localparam int LOOK_PORTS = 4;
   localparam int FILL_W = $clog2(DISPATCH_DEPTH + 1);
 
   logic run_r;
@@ -156,9 +155,10 @@ module bic_host_pipe
   logic [TAGS-1:0] issued;
   logic [TAGS-1:0] unissue;
   logic load_stop;
-  logic [LOOK_PORTS-1:0][TAG_W-1:0] look_tag;
-  logic [LOOK_PORTS-1:0][PAGE_W-1:0] look_page;
-  logic [LOOK_PORTS-1:0][LINE_W-1:0] look_line_lo;
+  logic look_valid;
+  logic [TAG_W-1:0] look_tag;
+  logic [PAGE_W-1:0] look_page;
+  logic [LINE_W-1:0] look_line_lo;
   logic backlog_any;
 
   // slot signals
@@ -308,8 +308,7 @@ module bic_host_pipe
 
   bic_hazard_table #(
       .PARK_PORTS(PARK_PORTS),
-      .DONE_PORTS(DONE_PORTS),
-      .LOOK_PORTS(LOOK_PORTS)
+      .DONE_PORTS(DONE_PORTS)
   ) u_table (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -353,6 +352,7 @@ module bic_host_pipe
       .o_replay_err     (replay_err),
       .o_replay_cause   (replay_cause),
       .i_replay_take    (take_replay),
+      .i_look_valid     (look_valid),
       .i_look_tag       (look_tag),
       .o_look_page      (look_page),
       .o_look_line_lo   (look_line_lo),
@@ -540,11 +540,10 @@ module bic_host_pipe
       .i_s3_log      (s3_error),
       .i_s3_tag      (s3_r.tag),
       .i_s3_cause    (s3_error_cause),
-      .i_s3_page     (s3_r.page),
-      .i_s3_line_lo  (s3_r.line_lo),
       .i_cold_log    (i_cold_done_valid && i_cold_done_err),
       .i_cold_tag    ({1'b0, i_cold_done_tag}),
       .i_cold_cause  (i_cold_done_cause),
+      .o_look_valid  (look_valid),
       .o_look_tag    (look_tag),
       .i_look_page   (look_page),
       .i_look_line_lo(look_line_lo),

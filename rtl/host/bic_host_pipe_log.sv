@@ -1,8 +1,6 @@
 module bic_host_pipe_log
   import bic_pkg::*;
-#(
-    localparam int LOOK_PORTS = 4
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -15,35 +13,30 @@ module bic_host_pipe_log
     /* verilator lint_on UNUSEDSIGNAL */
 
     // errors found in stage 3 and at the end of a cold read
-    input logic                    i_s3_log,
-    input logic       [ TAG_W-1:0] i_s3_tag,
-    input err_cause_e              i_s3_cause,
-    input logic       [PAGE_W-1:0] i_s3_page,
-    input logic       [LINE_W-1:0] i_s3_line_lo,
-    input logic                    i_cold_log,
-    input logic       [ TAG_W-1:0] i_cold_tag,
-    input err_cause_e              i_cold_cause,
+    input logic                   i_s3_log,
+    input logic       [TAG_W-1:0] i_s3_tag,
+    input err_cause_e             i_s3_cause,
+    input logic                   i_cold_log,
+    input logic       [TAG_W-1:0] i_cold_tag,
+    input err_cause_e             i_cold_cause,
 
-    // request fields by tag from the hazard table
-    output logic [LOOK_PORTS-1:0][ TAG_W-1:0] o_look_tag,
-    input  logic [LOOK_PORTS-1:0][PAGE_W-1:0] i_look_page,
-    input  logic [LOOK_PORTS-1:0][LINE_W-1:0] i_look_line_lo,
+    // request fields from the hazard table, a cycle after the tag
+    output logic              o_look_valid,
+    output logic [ TAG_W-1:0] o_look_tag,
+    input  logic [PAGE_W-1:0] i_look_page,
+    input  logic [LINE_W-1:0] i_look_line_lo,
 
     output logic     o_backlog_any,
     output logic     o_err_valid,
     output err_rec_t o_err
 );
 
-  localparam int LOOK_RD = 0;
-  localparam int LOOK_WR = 1;
-  localparam int LOOK_BACKLOG = 2;
-  localparam int LOOK_COLD = 3;
-
   // A memory error on host data is logged once per request, at the last read beat or at the
-  // write response, with the first line of the request taken from the table. One record
-  // leaves per cycle and names its tag in the id field. Records that lose the arbitration
-  // wait in a per-tag backlog, and intake stops while the backlog holds any, so no tag is
-  // loaded again before its record is out.
+  // write response. One record leaves per cycle and names its tag in the id field. Its
+  // address is the page and first line of the tag, read from the table in the cycle of the
+  // record and taken as the record leaves. Records that lose the arbitration wait in a
+  // per-tag backlog, and intake stops while the backlog holds any, so no tag is loaded
+  // again before its fields are read.
   logic rd_host_beat;
   logic [TAG_W-1:0] rd_tag;
   logic [TAG_W-1:0] wr_tag;
@@ -56,9 +49,11 @@ module bic_host_pipe_log
   logic [TAGS-1:0] backlog_set;
   logic [TAGS-1:0] backlog_clear;
   logic err_valid_nxt;
-  err_rec_t err_nxt;
+  err_cause_e cause_nxt;
+  logic [TAG_W-1:0] tag_nxt;
   logic err_valid_r;
-  err_rec_t err_r;
+  err_cause_e cause_r;
+  logic [TAG_W-1:0] tag_r;
 
   assign rd_host_beat = i_rd_valid && i_rd_info.src == SRC_W'(RD_SRC_HOST);
   assign rd_tag = i_rd_info.ctx[TAG_W-1:0];
@@ -66,11 +61,6 @@ module bic_host_pipe_log
   assign rd_log = rd_host_beat && i_rd_info.last && (i_rd_info.err || rd_err_r[rd_tag[RTAG_W-1:0]]);
   assign wr_log = i_wr_rsp_valid && i_wr_rsp.src == SRC_W'(WR_SRC_HOST) && i_wr_rsp.err;
   assign o_backlog_any = |backlog_r;
-
-  assign o_look_tag[LOOK_RD] = rd_tag;
-  assign o_look_tag[LOOK_WR] = wr_tag;
-  assign o_look_tag[LOOK_BACKLOG] = backlog_tag;
-  assign o_look_tag[LOOK_COLD] = i_cold_tag;
 
   // read errors seen on earlier beats
   always_ff @(posedge i_clk) begin
@@ -94,30 +84,24 @@ module bic_host_pipe_log
   // arbitration: read, backlog, write, stage 3, cold
   always_comb begin
     err_valid_nxt = 1'b1;
-    err_nxt = '0;
+    cause_nxt = ERR_HOST_MEM;
+    tag_nxt = '0;
     backlog_set = '0;
     backlog_clear = '0;
     if (rd_log) begin
-      err_nxt.cause = ERR_HOST_MEM;
-      err_nxt.addr  = {i_look_page[LOOK_RD], i_look_line_lo[LOOK_RD], {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(rd_tag);
+      tag_nxt = rd_tag;
     end else if (o_backlog_any) begin
-      err_nxt.cause = backlog_cause_r[backlog_tag];
-      err_nxt.addr = {i_look_page[LOOK_BACKLOG], i_look_line_lo[LOOK_BACKLOG], {LINE_OFS_W{1'b0}}};
-      err_nxt.id = ERR_ID_W'(backlog_tag);
+      cause_nxt = backlog_cause_r[backlog_tag];
+      tag_nxt = backlog_tag;
       backlog_clear[backlog_tag] = 1'b1;
     end else if (wr_log) begin
-      err_nxt.cause = ERR_HOST_MEM;
-      err_nxt.addr  = {i_look_page[LOOK_WR], i_look_line_lo[LOOK_WR], {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(wr_tag);
+      tag_nxt = wr_tag;
     end else if (i_s3_log) begin
-      err_nxt.cause = i_s3_cause;
-      err_nxt.addr  = {i_s3_page, i_s3_line_lo, {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(i_s3_tag);
+      cause_nxt = i_s3_cause;
+      tag_nxt   = i_s3_tag;
     end else if (i_cold_log) begin
-      err_nxt.cause = i_cold_cause;
-      err_nxt.addr  = {i_look_page[LOOK_COLD], i_look_line_lo[LOOK_COLD], {LINE_OFS_W{1'b0}}};
-      err_nxt.id    = ERR_ID_W'(i_cold_tag);
+      cause_nxt = i_cold_cause;
+      tag_nxt   = i_cold_tag;
     end else begin
       err_valid_nxt = 1'b0;
     end
@@ -163,11 +147,17 @@ module bic_host_pipe_log
   end
 
   always_ff @(posedge i_clk) begin
-    err_r <= err_nxt;
+    cause_r <= cause_nxt;
+    tag_r   <= tag_nxt;
   end
 
+  assign o_look_valid = err_valid_nxt;
+  assign o_look_tag = tag_nxt;
+
   assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
+  assign o_err.cause = cause_r;
+  assign o_err.addr = {i_look_page, i_look_line_lo, {LINE_OFS_W{1'b0}}};
+  assign o_err.id = ERR_ID_W'(tag_r);
 
 `ifndef SYNTHESIS
   // a tag holds at most one error record

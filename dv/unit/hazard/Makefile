@@ -1,7 +1,7 @@
 ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/unit_hazard
 RTL   := $(ROOT)/rtl/pkg/bic_pkg.sv $(ROOT)/rtl/host/bic_host_pkg.sv \
-         $(ROOT)/rtl/common/bic_fifo.sv \
+         $(ROOT)/rtl/common/bic_fifo.sv $(ROOT)/rtl/common/bic_ram_1r1w.sv \
          $(ROOT)/rtl/host/bic_hazard_table.sv $(ROOT)/rtl/host/bic_hazard_slots.sv \
          $(ROOT)/rtl/host/bic_host_pipe_decide.sv $(ROOT)/rtl/host/bic_host_pipe_log.sv \
          $(ROOT)/rtl/host/bic_host_pipe.sv
