@@ -585,11 +585,65 @@ The host port is large because of the hazard table. It keeps the page, line rang
 direction and age of all 128 tags in flops and compares each of them with every request in
 stage 1. These fields stay in flops because they are compared. The error fields are read
 only at the picked tag, but a fill error or a slot release writes them in every entry it
-wakes, so they do not fit a RAM with one write port either. Most of the other gates of the
-table are reads by tag. The error log reads the page and first line at four tags in every
-cycle (16,256 generic gates), and a replay reads the page, line range and error fields at
-the picked tag. The read half adds its 64-entry tag table, which is read at several tags
-in every cycle.
+wakes, so they do not fit a RAM with one write port either.
+
+The other reads of the request fields by tag are served from RAM. At intake the page,
+first line and last line of a request are also written into two 1R1W copies of 128 words
+of 38 bits, each one ``fakeregfile_128x64`` in synthesis. The replay pick reads the first
+copy at the tag it registers, so the fields arrive together with the pick and a replay leaves
+in the same cycle as before. The error log chooses its record first and reads the second
+copy at the record's tag. The address is taken from the copy as the record leaves, which
+is the cycle in which the record left before. Neither copy can be overwritten before it is
+read, because a ready entry is never loaded and intake stops while the log's backlog holds
+a record. The two macros were added after the block synthesis above and are not counted
+in it.
+
+``make size`` was run on the tree before and after the copies were added. A separate
+run of the same passes, made outside ``make size``, read ``bic_host_port`` alone (with
+``COLD_WRITE_PROMOTE`` set as in ``bic_top``) and kept its children as modules. The
+figures are generic gates (every cell other than a macro) and flop bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Module
+     - Gates before
+     - Gates after
+     - Flop bits before
+     - Flop bits after
+   * - host port
+     - ``bic_host_port``
+     - 192,499
+     - 170,893
+     - 26,626
+     - 26,593
+   * - host port, run alone
+     - ``bic_host_port``
+     - 192,463
+     - 170,857
+     - 26,614
+     - 26,581
+   * - hazard table
+     - ``bic_hazard_table``
+     - 98,980
+     - 77,900
+     - 9,160
+     - 9,160
+   * - error log
+     - ``bic_host_pipe_log``
+     - 8,891
+     - 8,365
+     - 878
+     - 845
+
+The rest of the host port did not change. In the run of the host port alone, the read half
+of the front end (``bic_host_axi_rd``), which includes its 64-entry tag table read at
+several tags in every cycle, has 29,027 gates and 5,225 flop bits, and the write half
+(``bic_host_axi_wr``) has 27,667 gates and 5,567 flop bits. The migration entries
+(``bic_hazard_slots``) have 12,001 and 1,240, the stage registers, host ID table and
+decision of the pipeline 9,840 and 3,088, the cold read unit with its queues 2,390 and 763,
+and the intake and error queues of the front end 2,864 and 623.
 
 Each of the six allocator pools caches 32 pointers of 27 bits in flops. While the cache was
 one packed vector written at computed slots, the writes turned into shifters across all 864
