@@ -557,6 +557,24 @@ Every test reads every line back against the model and ends with the ownership c
        its mean must reach 8 bytes per cycle (7.95 allowing for rounding, as in the
        compressor's own testbench); the rate from page to page is printed
      - B2
+   * - ``mig_rotation`` (two seeds)
+     - demotions of 80 hot pages, 16 pages apart, beside the policy promotions of 12 cold
+       pages past the promotion threshold, which start whenever the demotion window is
+       closed for a while. AR is held low for 250 to 500 cycles at a time and then ready
+       for one or two cycles, toggled every other cycle (AW on the other cycles), or ready
+       at random 35% of the time (AW 60%). The memory-side monitor tells the scanner
+       (metadata lines in cursor order), the compressor (1 KB blocks of frames) and the
+       promotion fetch (block starts of the watched extents, a fetch split at 4 KB counted
+       once) apart. For blocks 2 and 3 of a page, the cycle by which the burst must be ready
+       is bounded from the bursts before it in its stream: the previous burst issued and its
+       data in, and the block two before done, allowing 192 cycles a block. A read issued two
+       places after a read issued at or after that cycle was granted while the burst waited,
+       because the port holds at most two granted reads, and at most one such read of each
+       other migration source may come before the burst. Not checked: blocks 0 and 1, whose
+       readiness depends on when the migration engine hands over the page, the scanner as
+       the waiting source, and the write side, whose only migration source is the copy
+       writes. The bursts checked and those that met reads of another source are printed.
+     - 
 
 Demotion cases
 ~~~~~~~~~~~~~~

@@ -26,6 +26,7 @@
       "demote_enc_rate": demote_enc_rate();
       "policy_promote": policy_promote();
       "policy_promote_limits": policy_promote_limits();
+      "mig_rotation": mig_rotation();
       default: found = 0;
     endcase
   endtask
@@ -1648,5 +1649,276 @@
     ownership_check("second round");
     for (int c = 0; c < POOLS; c++) read_pool(c, pool);
     write_back_hot("second round, written back");
+    ownership_check("end of test");
+  endtask
+
+
+  // rotation among migration-class read sources
+
+  localparam int ROT_SCAN = 0;
+  localparam int ROT_ENC = 1;
+  localparam int ROT_PROMO = 2;
+  localparam int ROT_OTHER = 3;
+  localparam string ROT_NAMES[4] = '{"scanner", "compressor", "promotion fetch", "other"};
+
+  // Compression or decode of one 1 KB block, with a wide margin over the 128 cycles of 8 bytes per cycle
+  localparam int ROT_BLOCK = 192;
+
+  bit rotation_on;
+  int unsigned rotation_mode;
+  longint ar_cycle[$];
+  int ar_source[$];
+  longint unsigned ar_addr[$];
+  int unsigned ar_len[$];
+  longint ar_arrival[$];
+  longint unsigned ar_unit[$];
+  int ar_block[$];
+  bit ar_tail[$];
+  int ar_of_id[int unsigned];
+  longint scan_next;
+  longint scan_stray;
+  longint unsigned promo_unit_of[longint unsigned];
+  int promo_block_of[longint unsigned];
+
+  // block starts of the cold pages whose promotions are watched, by line address
+  function automatic void rotation_map_extents(longint unsigned pages[$]);
+    promo_unit_of.delete();
+    promo_block_of.delete();
+    foreach (pages[i]) begin
+      bit [127:0] entry = dram_entry(pages[i]);
+      longint unsigned addr = longint'(entry[34:8]) * 512;
+      for (int k = 0; k < 4; k++) begin
+        promo_unit_of[addr & ~64'h3f] = pages[i];
+        promo_block_of[addr & ~64'h3f] = k;
+        addr += entry[40+11*k+:11];
+      end
+    end
+  endfunction
+
+  function automatic void rotation_record(longint unsigned addr, int unsigned len, int unsigned id);
+    longint unsigned meta_low = longint'(layout.meta_base) * 512;
+    longint unsigned meta_high = meta_low + longint'(layout.host_pages) * 16;
+    longint unsigned frame_low = longint'(layout.pool_base[0]) * 512;
+    int source = ROT_OTHER;
+    longint unsigned unit = 0;
+    int block = -1;
+    bit tail = 0;
+    int last = ar_cycle.size() - 1;
+
+    // the scanner walks the metadata lines in order, and a metadata fill lands off its cursor
+    if (addr >= meta_low && addr < meta_high) begin
+      if (scan_next < 0 || longint'(addr) == scan_next || longint'(addr) == scan_stray + 64) begin
+        source = ROT_SCAN;
+        scan_next = addr + 64 >= meta_high ? longint'(meta_low) : longint'(addr) + 64;
+      end else scan_stray = addr;
+    end else if (addr >= frame_low && addr < frame_low + longint'(layout.pool_count[0]) * 4096) begin
+      if (len == 15 && addr % 1024 == 0) begin
+        source = ROT_ENC;
+        unit = (addr - frame_low) / 4096;
+        block = int'((addr - frame_low) % 4096 / 1024);
+      end
+    end else if (promo_unit_of.exists(addr)) begin
+      source = ROT_PROMO;
+      unit = promo_unit_of[addr];
+      block = promo_block_of[addr];
+    end else if (in_extent_pools(addr) && addr % 4096 == 0 && last >= 0 && ar_source[last] == ROT_PROMO &&
+               ar_addr[last] + 64 * (ar_len[last] + 1) == addr) begin
+      // second burst of a fetch split at 4 KB
+      source = ROT_PROMO;
+      unit = ar_unit[last];
+      block = ar_block[last];
+      tail = 1;
+    end
+
+    ar_of_id[id] = ar_cycle.size();
+    ar_cycle.push_back(cycle);
+    ar_source.push_back(source);
+    ar_addr.push_back(addr);
+    ar_len.push_back(len);
+    ar_arrival.push_back(-1);
+    ar_unit.push_back(unit);
+    ar_block.push_back(block);
+    ar_tail.push_back(tail);
+  endfunction
+
+  // AR and AW ready patterns: held low for long stretches, toggled every other cycle, random
+  task automatic rotation_pattern();
+    int unsigned low_left = 0;
+    int unsigned high_left = 0;
+    bit phase = 0;
+    scan_next = -1;
+    scan_stray = -2;
+    while (rotation_on && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.rvalid && mem.vif.rready && mem.vif.rlast && ar_of_id.exists(int'(mem.vif.rid)))
+        ar_arrival[ar_of_id[int'(mem.vif.rid)]] = cycle;
+      if (mem.vif.arvalid && mem.vif.arready)
+        rotation_record(longint'(mem.vif.araddr), int'(mem.vif.arlen), int'(mem.vif.arid));
+
+      rotation_mode = int'((cycle / 5000) % 5);
+      case (rotation_mode)
+        0, 1, 2: begin
+          if (low_left == 0 && high_left == 0) begin
+            low_left = $urandom_range(500, 250);
+            high_left = $urandom_range(2, 1);
+          end
+          if (low_left > 0) low_left--;
+          else high_left--;
+          mem.ar_ready_percent = low_left > 0 ? 0 : 100;
+          mem.aw_ready_percent = 100;
+        end
+        3: begin
+          phase = !phase;
+          mem.ar_ready_percent = phase ? 100 : 0;
+          mem.aw_ready_percent = phase ? 0 : 100;
+        end
+        default: begin
+          mem.ar_ready_percent = 35;
+          mem.aw_ready_percent = 60;
+        end
+      endcase
+    end
+    mem.ar_ready_percent = 100;
+    mem.aw_ready_percent = 100;
+  endtask
+
+  // Checks every compressor and promotion burst of blocks 2 and 3 of a page. Each stream works on its blocks in
+  // order, so a block is done at the latest ROT_BLOCK cycles after both its data and the block before it are, and a
+  // burst is ready at the latest once the burst before it is issued and the block two before it is done. The memory
+  // port holds at most two granted reads in its output register and skid buffer, so a read issued two places after
+  // a read issued at or after that time was granted while the burst was ready. Every other migration source may
+  // have at most one such read before the burst.
+  task automatic rotation_check(string what, output int unsigned exposed, output int unsigned checked);
+    int previous[3] = '{-1, -1, -1};
+    int before_previous[3] = '{-1, -1, -1};
+    longint done[3] = '{-1, -1, -1};
+    longint done_at[$];
+    longint arrival_of[$];
+    int unsigned reported = 0;
+    exposed = 0;
+    checked = 0;
+    foreach (ar_cycle[i]) begin
+      int source = ar_source[i];
+      longint arrival = ar_arrival[i];
+      done_at.push_back(-1);
+      if (i + 1 < ar_cycle.size() && ar_tail[i+1] && ar_arrival[i+1] > arrival) arrival = ar_arrival[i+1];
+      arrival_of.push_back(arrival);
+      if ((source != ROT_ENC && source != ROT_PROMO) || ar_tail[i]) continue;
+      if (ar_block[i] >= 2 && previous[source] >= 0 && before_previous[source] >= 0 &&
+          ar_unit[previous[source]] == ar_unit[i] && ar_block[previous[source]] == ar_block[i] - 1 &&
+          ar_unit[before_previous[source]] == ar_unit[i] && ar_block[before_previous[source]] == ar_block[i] - 2 &&
+          done_at[before_previous[source]] >= 0 && arrival_of[previous[source]] >= 0) begin
+        longint ready = ar_cycle[previous[source]];
+        int passes[3] = '{0, 0, 0};
+        bit any = 0;
+        if (done_at[before_previous[source]] > ready) ready = done_at[before_previous[source]];
+        if (arrival_of[previous[source]] + 16 > ready) ready = arrival_of[previous[source]] + 16;
+        checked++;
+        for (int j = previous[source] + 1; j < i; j++)
+          if (j >= 2 && ar_cycle[j-2] >= ready && ar_source[j] != ROT_OTHER && ar_source[j] != source && !ar_tail[j]) begin
+            passes[ar_source[j]]++;
+            any = 1;
+          end
+        if (any) exposed++;
+        foreach (passes[k])
+          if (passes[k] > 1 && reported++ < 10)
+            tb_error($sformatf("%s: %s read %h (block %0d) ready by cycle %0d, issued at %0d after %0d %s reads granted meanwhile",
+                               what, ROT_NAMES[source], ar_addr[i], ar_block[i], ready, ar_cycle[i], passes[k],
+                               ROT_NAMES[k]));
+      end
+      if (arrival >= 0 && done[source] != -2) begin
+        done_at[i] = (arrival > done[source] ? arrival : done[source]) + ROT_BLOCK;
+        done[source] = done_at[i];
+      end else done[source] = -2;
+      before_previous[source] = previous[source];
+      previous[source] = i;
+    end
+  endtask
+
+  function automatic void rotation_clear();
+    ar_cycle.delete();
+    ar_source.delete();
+    ar_addr.delete();
+    ar_len.delete();
+    ar_arrival.delete();
+    ar_unit.delete();
+    ar_block.delete();
+    ar_tail.delete();
+    ar_of_id.delete();
+  endfunction
+
+  // Demotions of hot pages spread over the host space keep the scanner and the compressor busy together. Cold pages
+  // made in a first round cross the promotion threshold while the demotion window holds their promotions back, so
+  // closing the window for a while adds promotion fetches beside the demotions in flight, and opening it again
+  // brings the scanner back beside the promotions in flight.
+  task automatic mig_rotation();
+    longint unsigned base[3];
+    longint unsigned count[3];
+    longint unsigned moved;
+    longint unsigned cold[$];
+    int unsigned seen[4] = '{0, 0, 0, 0};
+    int unsigned exposed;
+    int unsigned checked;
+    demote_start(2048, 128, 40);
+    for (int i = 0; i < 12; i++) write_corpus_page(100 + 7 * i, i % 3 + 1, 2600 + i);
+    ownership_check("before the first demotions");
+    read_stat(STAT_DEMOTE, base[1]);
+    demotion_on();
+    demotion_settle(base[1], moved);
+    demotion_off();
+    ownership_check("first demotions");
+    foreach (demote_pages[i]) if (entry_tier(demote_pages[i]) == TIER_COLD) cold.push_back(demote_pages[i]);
+    if (cold.size() < 4) tb_error($sformatf("only %0d pages went cold", cold.size()));
+    for (int i = 0; i < 80; i++) write_corpus_page(300 + 16 * i, i % 3 + 1, 2700 + i);
+    ownership_check("before the second demotions");
+
+    // the scanner runs with nothing to offer while the cold pages cross the promotion threshold
+    apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd4});
+    apb.write(REG_FRAME_HIGH_WM, WATERMARK_MAX);
+    apb.write(REG_FRAME_LOW_WM, WATERMARK_MAX);
+    foreach (cold[i]) for (int n = 0; n < 6; n++) read_now(line_addr(cold[i], 0), 0, BURST_INCR, 1);
+    env.wait_cycles(200);
+
+    // demotions, with the window closed now and then
+    rotation_clear();
+    rotation_map_extents(cold);
+    read_stat(STAT_PROMOTE, base[0]);
+    read_stat(STAT_DEMOTE, base[1]);
+    rotation_on = 1;
+    fork
+      rotation_pattern();
+    join_none
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd4});
+    for (int round = 0; round < 6 && !stop_requested; round++) begin
+      env.wait_cycles(14000);
+      demotion_off();
+      env.wait_cycles(6000);
+      apb.write(REG_FRAME_HIGH_WM, WATERMARK_MAX);
+      apb.write(REG_FRAME_LOW_WM, WATERMARK_MAX);
+    end
+    demotion_off();
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd63});
+    env.wait_cycles(12000);
+    rotation_on = 0;
+    env.wait_cycles(2);
+    read_stat(STAT_PROMOTE, count[0]);
+    read_stat(STAT_DEMOTE, count[1]);
+    foreach (ar_source[i]) seen[ar_source[i]]++;
+    tb_note($sformatf("%0d demotions and %0d promotions; %0d scanner, %0d compressor, %0d promotion and %0d other reads",
+                      count[1] - base[1], count[0] - base[0], seen[ROT_SCAN], seen[ROT_ENC], seen[ROT_PROMO],
+                      seen[ROT_OTHER]));
+    if (count[1] == base[1]) tb_error("no demotion under the ready patterns");
+    if (count[0] == base[0]) tb_error("no promotion under the ready patterns");
+
+    rotation_check("rotation", exposed, checked);
+    tb_note($sformatf("%0d stream bursts checked, %0d with reads of other sources granted while they were ready",
+                      checked, exposed));
+    if (checked < 20) tb_error($sformatf("only %0d stream bursts could be checked", checked));
+    if ($test$plusargs("rotation_log"))
+      foreach (ar_cycle[i])
+        $display("ROT %0d %s %h %0d unit %0d block %0d arrival %0d", ar_cycle[i], ROT_NAMES[ar_source[i]], ar_addr[i],
+                 ar_len[i], ar_unit[i], ar_block[i], ar_arrival[i]);
+
+    read_every_line(demote_pages);
     ownership_check("end of test");
   endtask
