@@ -574,6 +574,9 @@ Every test reads every line back against the model and ends with the ownership c
        readiness depends on when the migration engine hands over the page, the scanner as
        the waiting source, and the write side, whose only migration source is the copy
        writes. The bursts checked and those that met reads of another source are printed.
+       On seeds 1 to 5, 134 to 152 bursts were checked and none met a read of another
+       source granted while it waited, so the bound is not yet under stress, and planted
+       fault M27 in the rotation pointer survives (seed 1).
      - 
 
 Demotion cases
