@@ -423,16 +423,18 @@ class mem_agent;
     return chosen;
   endfunction
 
-  // with interleaving on, every beat goes to a burst already started or to a new one, chosen at random
+  // With interleaving on, every beat goes to a burst already started or to a new one, chosen at random. Every
+  // burst is kept as started until its last beat, so one that is mid-way when interleaving is switched on or off
+  // is still finished, and with interleaving off such bursts go first.
   function automatic mem_read_txn next_read(longint now);
     mem_read_txn txn;
     int index = pick(now, 0);
-    if (interleave && read_started.size() > 0 && (index < 0 || $urandom_range(1, 0) == 0))
+    if (read_started.size() > 0 && (!interleave || index < 0 || $urandom_range(1, 0) == 0))
       return read_started[$urandom_range(read_started.size() - 1, 0)];
     if (index < 0) return null;
     txn = reads[index];
     reads.delete(index);
-    if (interleave) read_started.push_back(txn);
+    read_started.push_back(txn);
     return txn;
   endfunction
 
