@@ -603,7 +603,8 @@
       apb.write(REG_CAP, caps[phase]);
       for (int i = 0; i < 12; i++) begin
         longint unsigned page = 100 + 12 * phase + i;
-        host.submit(make_write(line_addr(page, $urandom_range(63, 0)), $urandom_range(3, 0), BURST_INCR, i % 4, 1));
+        int unsigned len = $urandom_range(3, 0);
+        host.submit(make_write(line_addr(page, $urandom_range(63 - len, 0)), len, BURST_INCR, i % 4, 1));
         host.submit(make_read(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, i % 4));
         host.submit(make_read(line_addr(100 + $urandom_range(35, 0), $urandom_range(63, 0)), 1, BURST_INCR, 4 + i % 4));
       end
