@@ -603,6 +603,47 @@ copy. That covers demotions abandoned after their extent write as well. In the o
 tests a block written for a demotion that is later abandoned, or for a page promoted again
 before the next FLUSH, is checked only through the data read back after its promotion.
 
+Stress
+~~~~~~
+
+``stress_mixed`` runs every kind of traffic and migration at once. The hot tier has 48
+frames and ``FRAME_RESERVE`` is 6. The test uses 41 pages (30 corpus pages written hot and
+11 zero pages), so with every page hot exactly one frame is left above the reserve. Cold
+pages come from demotion only, because a preloaded extent lies above the bump index and
+fails the ownership walk once it is freed. Every zero-page fill and every promotion must then be granted,
+and the model's responses are exact whatever the timing of the migrations.
+``EPOCH_LEN`` is 2,000 cycles, the promotion threshold is 2, and the demotion threshold
+alternates between 63 and 8 from phase to phase. The low watermark is drawn from 10 to 16
+and the high one 2 to 8 above it, so demotions and policy promotions overlap. The cap is
+unlimited or 8 to 64 beats per 1 to 16 cycles, drawn per seed.
+
+Each of four phases issues 1,200 requests with up to 48 outstanding: 20% reads of pages
+that were cold at the last FLUSH, and otherwise reads and writes (35% writes) of which
+70% go to ten pages drawn for the phase. Writes cover at most four lines of block 0, so
+pages keep fitting 3 KB. Every 150 requests the DRAM model's latency (26 cycles, or up to
+40 more), added delays, READY rates, R gaps, reordering and interleaving are drawn again,
+with the host's VALID gaps and RREADY and BREADY rates. Halfway through each phase a
+FLUSH is written while traffic is in flight and must be refused, logged with cause
+``CMD_REFUSED`` and ID 2, and leave ``CMD_DONE`` clear. Each phase ends quiesced, flushed
+and checked, and the test ends by reading every line of the 41 pages. Every read is
+compared with the model, and the 20,000-cycle watchdog stops the test on a hang. At the
+end, cold reads, promotions and demotions must each have happened, with no migration error
+and ``IRQ_STATUS.ALLOC_FAIL`` clear. A policy migration may still be refused without a
+record, so statistics counter 14 is printed and not judged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What is checked
+     - Review findings
+   * - ``stress_mixed``
+     - hot and cold reads, writes, zero-page fills, write-triggered and policy promotions
+       and demotions at once with one frame above the reserve, random memory and host
+       timing, a refused FLUSH in mid-traffic and a checked FLUSH after every phase
+     - O1, O3, O4, L1
+
 Cold-read targets
 ~~~~~~~~~~~~~~~~~
 

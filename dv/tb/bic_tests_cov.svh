@@ -4,6 +4,7 @@
     case (name)
       "demote_faults": demote_faults();
       "cold_faults": cold_faults();
+      "stress_mixed": stress_mixed();
       default: found = 0;
     endcase
   endtask
@@ -283,4 +284,138 @@
     end
     apb.write(REG_IRQ_ENABLE, 0);
     env.flush_and_check();
+  endtask
+
+  // memory and host timing for one stretch of stress traffic
+  function automatic void stress_knobs();
+    mem.latency = DRAM_LATENCY + ($urandom_range(3, 0) == 0 ? $urandom_range(40, 1) : 0);
+    mem.extra_percent = $urandom_range(50, 0);
+    mem.extra_max = $urandom_range(200, 10);
+    mem.long_burst_extra = $urandom_range(30, 0);
+    mem.write_extra = $urandom_range(3, 0) == 0 ? $urandom_range(120, 1) : 0;
+    mem.ar_ready_percent = $urandom_range(100, 40);
+    mem.aw_ready_percent = $urandom_range(100, 40);
+    mem.w_ready_percent = $urandom_range(100, 40);
+    mem.r_gap_percent = $urandom_range(20, 0);
+    mem.reorder = $urandom_range(1, 0);
+    mem.interleave = $urandom_range(1, 0);
+    host.gap_percent = $urandom_range(40, 0);
+    host.rready_percent = $urandom_range(100, 60);
+    host.bready_percent = $urandom_range(100, 60);
+  endfunction
+
+  // FLUSH while enabled and busy must be refused and logged, and change nothing
+  task automatic stress_refused_flush(string what);
+    bit [31:0] status;
+    bit [31:0] count;
+    int cause[2];
+    int unsigned id[2];
+    bit [37:0] addr;
+    bit valid[2];
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    apb.read(REG_STATUS, status);
+    if (status[ST_FLUSH_BUSY]) tb_error($sformatf("%s: FLUSH accepted while enabled", what));
+    apb.read(REG_ERR_COUNT, count);
+    read_record(0, cause[0], id[0], addr, valid[0]);
+    read_record(1, cause[1], id[1], addr, valid[1]);
+    if (count[15:0] == 0 || !((valid[0] && cause[0] == CAUSE_CMD_REFUSED && id[0] == 2) ||
+                              (valid[1] && cause[1] == CAUSE_CMD_REFUSED && id[1] == 2)))
+      tb_error($sformatf("%s: refused FLUSH not logged, ERR_COUNT %h, records cause %0d id %0d and cause %0d id %0d",
+                         what, count, cause[0], id[0], cause[1], id[1]));
+    env.wait_cycles(200);
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE, 0, {what, ", CMD_DONE after a refused FLUSH"});
+  endtask
+
+  // Hot reads and writes, cold reads, zero-page fills, write-triggered and policy promotions and demotions all run
+  // at once, under random memory and host timing that changes every 150 requests. The 41 pages in use leave exactly
+  // one frame above the reserve when all are hot, so every fill and promotion must be granted and the model's
+  // responses stay exact whatever the timing of the migrations. Writes touch only block 0 of a page so pages keep
+  // fitting 3 KB and stay demotable. Cold pages come from demotion only, because preloaded extents sit above the
+  // bump index and would fail the ownership walk once freed. Each phase ends quiesced, flushed and checked.
+  task automatic stress_mixed();
+    localparam int unsigned FRAMES = 48;
+    localparam int unsigned RESERVE = 6;
+    localparam int unsigned PAGES = FRAMES - RESERVE - 1;
+    localparam int unsigned PHASES = 4;
+    localparam int unsigned PHASE_REQUESTS = 1200;
+    longint unsigned pages[$];
+    longint unsigned focus[$];
+    longint unsigned cold[$];
+    longint unsigned page;
+    longint unsigned start[STATS];
+    longint unsigned value;
+    int unsigned roll;
+    int unsigned low_wm;
+    host_txn txn;
+    bit [31:0] free;
+    layout.place(1024, FRAMES, 48);
+    layout.frame_reserve = RESERVE;
+    low_wm = $urandom_range(16, 10);
+    layout.frame_low_wm = low_wm;
+    layout.frame_high_wm = low_wm + $urandom_range(8, 2);
+    layout.ext_low_wm = 2;
+    layout.epoch_len = 2000;
+    layout.promote_threshold = 2;
+    layout.demote_threshold = 63;
+    layout.cap = $urandom_range(1, 0) ? 32'h8000_0000 : 32'($urandom_range(64, 8));
+    layout.cap_interval = $urandom_range(16, 1);
+    env.strict_tier = 0;
+    env.start();
+    tb_note($sformatf("watermarks %0d and %0d, cap %h every %0d cycles", layout.frame_low_wm, layout.frame_high_wm,
+                      layout.cap, layout.cap_interval));
+
+    // 30 corpus pages written hot and 11 zero pages
+    for (int n = 0; n < 30; n++) begin
+      page = 300 + 5 * n;
+      void'(cold_pack_corpus(n % 8 == 6 ? CORPUS_ZERO : n % 8 == 7 ? CORPUS_RANDOM : n % 3 + 1, 4200 + n));
+      env.write_image(page, n % 16);
+      pages.push_back(page);
+    end
+    for (int n = 0; n < int'(PAGES) - 30; n++) pages.push_back(600 + 3 * n);
+    for (int n = 0; n < STATS; n++) read_stat(n, start[n]);
+
+    for (int phase = 0; phase < PHASES && !stop_requested; phase++) begin
+      apb.write(REG_THRESH, {18'd0, 6'(phase % 2 ? 8 : 63), 2'd0, 6'(layout.promote_threshold)});
+      focus.delete();
+      for (int n = 0; n < 10; n++) focus.push_back(pages[$urandom_range(pages.size() - 1, 0)]);
+      cold.delete();
+      foreach (pages[i]) if (entry_tier(pages[i]) == TIER_COLD) cold.push_back(pages[i]);
+      for (int i = 0; i < PHASE_REQUESTS && !stop_requested; i++) begin
+        if (i % 150 == 0) stress_knobs();
+        if (i == PHASE_REQUESTS / 2) stress_refused_flush($sformatf("phase %0d", phase));
+        roll = percent_roll();
+        if (roll < 20 && cold.size() > 0) begin
+          page = cold[$urandom_range(cold.size() - 1, 0)];
+          txn = random_txn(page, 1, 0, 15);
+        end else begin
+          page = roll < 70 ? focus[$urandom_range(focus.size() - 1, 0)] : pages[$urandom_range(pages.size() - 1, 0)];
+          txn = random_txn(page, 1, 35, 15);
+          if (txn.write) txn = random_txn(page, 1, 100, 3, 16, 16);
+        end
+        submit_windowed(txn, 48);
+      end
+      env.wait_host_idle();
+      apb.read(REG_FREE_COUNT, free);
+      tb_note($sformatf("phase %0d: %0d free frames before FLUSH", phase, free));
+      quiet_knobs();
+      ownership_check($sformatf("phase %0d", phase));
+    end
+
+    read_every_line(pages);
+    ownership_check("end of stress");
+    for (int n = STAT_READ_COLD; n <= STAT_ALLOC_REFUSED; n++) begin
+      read_stat(n, value);
+      start[n] = value - start[n];
+    end
+    tb_note($sformatf("cold reads %0d, fills %0d, promotions %0d, demotions %0d, %0d abandoned, %0d refusals",
+                      start[STAT_READ_COLD], start[STAT_ZERO_FILL], start[STAT_PROMOTE], start[STAT_DEMOTE],
+                      start[STAT_DEMOTE_ABORT], start[STAT_ALLOC_REFUSED]));
+    if (start[STAT_READ_COLD] == 0 || start[STAT_PROMOTE] == 0 || start[STAT_DEMOTE] == 0)
+      tb_error("stress traffic made no cold read, promotion or demotion");
+    if (start[STAT_MIG_ERROR] != 0) tb_error($sformatf("%0d migrations aborted by an error", start[STAT_MIG_ERROR]));
+
+    // a policy migration may be refused without a record, but a host write never is here
+    irq_status_expect(5'(1 << IRQ_ALLOC_FAIL), 0, "end of stress");
   endtask
