@@ -638,7 +638,7 @@ record, so statistics counter 14 is printed and not judged.
    * - Test
      - What is checked
      - Review findings
-   * - ``stress_mixed``
+   * - ``stress_mixed`` (seeds 1 to 8)
      - hot and cold reads, writes, zero-page fills, write-triggered and policy promotions
        and demotions at once with one frame above the reserve, random memory and host
        timing, a refused FLUSH in mid-traffic and a checked FLUSH after every phase
