@@ -41,7 +41,7 @@ TESTLIST := tests/testlist.txt
 KNOWN := tests/known_issues.txt
 TEST_IDS := $(shell awk 'NF && $$1 !~ /^\#/ {print $$1 "." $$2}' $(TESTLIST))
 TEST_LOGS := $(addprefix $(LOGS)/,$(addsuffix .log,$(TEST_IDS)))
-UNITS := meta_cache hazard lz4_dec lz4_enc policy mig_copy
+UNITS := meta_cache hazard lz4_dec lz4_enc policy mig_copy mem_arb
 UNIT_LOGS := $(patsubst %,$(BUILD)/unit_%.log,$(UNITS))
 
 .PHONY: all build test run run-tests units clean FORCE
