@@ -575,8 +575,9 @@ Every test reads every line back against the model and ends with the ownership c
        the waiting source, and the write side, whose only migration source is the copy
        writes. The bursts checked and those that met reads of another source are printed.
        On seeds 1 to 5, 134 to 152 bursts were checked and none met a read of another
-       source granted while it waited, so the bound is not yet under stress, and planted
-       fault M27 in the rotation pointer survives (seed 1).
+       source granted while it waited, so the bound is not yet under stress. Planted fault
+       M27 in the rotation pointer survives this test (seed 1) and is killed by the memory
+       arbiter's unit testbench.
      - 
 
 Demotion cases
@@ -733,6 +734,14 @@ Unit tests
        random order with errors, credits never above 32 and all returned, one report per
        migration with its ok and cause, request class, one beat per cycle with memory
        ready, reset in mid-traffic with a start and a command in the first cycle after it
+   * - memory port arbiter
+     - six sources with held requests, against the rules of the specification: one grant
+       at most, only with issue allowed and never leaving a request waiting then, the
+       granted payload, no migration-class grant while a host-class request waits, and no
+       waiting migration source passed over twice by another before it is granted. Two
+       migration sources always ready with issue allowed every other cycle, then mixed
+       classes with issue allowed half the time, then migration sources only with issue
+       allowed 15% of the time
 
 Coverage
 --------

@@ -102,7 +102,7 @@ from Debian's `rumur`.
 |---|---|
 | rtl/ | design; file lists `bic.f` (the block), `lz4dec.f`, `lz4enc.f`, `policy.f` |
 | dv/tb, dv/model | top-level testbench and C reference model (with liblz4 for cold pages) |
-| dv/unit | testbenches of the metadata cache, hazard table, LZ4 units, policy unit and copy unit |
+| dv/unit | testbenches of the metadata cache, hazard table, LZ4 units, policy unit, copy unit and memory arbiter |
 | dv/tests | test list, known issues, corpus generators |
 | dv/protocol, dv/formal | Murphi models, SymbiYosys proofs |
 | dv/mutants | table of planted faults |
