@@ -777,7 +777,8 @@ Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit
    * - 12, 13
      - demotions aborted by a host write, migrations aborted by an error
    * - 14
-     - allocation refusals
+     - allocation requests refused by the space allocator, for zero-page fills and for
+       migrations alike, including policy migrations that end without an error record
    * - 15
      - 64-byte lines of page data read by the compressor (64 per page)
    * - 16
