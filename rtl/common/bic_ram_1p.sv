@@ -13,11 +13,16 @@ module bic_ram_1p
 );
 
   localparam int ADDR_WIDTH = $clog2(DEPTH);
+
+  // simulation keeps flops unless BIC_RAM_MACROS asks for the macro models
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
+  localparam bit MACRO_VIEW = 1'b1;
+`elsif BIC_RAM_MACROS
+  localparam bit MACRO_VIEW = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACRO_VIEW = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACRO_VIEW && (WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
 
   if (!USE_MACRO) begin : g_flop
     logic [WIDTH-1:0] memory_r[DEPTH];

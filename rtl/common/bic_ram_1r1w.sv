@@ -2,7 +2,8 @@ module bic_ram_1r1w
   import bic_pkg::*;
 #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 128
+    parameter int DEPTH = 128,
+    parameter bit FORCE_MACRO = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_re,
@@ -10,16 +11,21 @@ module bic_ram_1r1w
     output logic [        WIDTH-1:0] o_rdata,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
-    input  logic [        WIDTH-1:0] i_wdata
+    input  logic [        WIDTH-1:0] i_wdata,
+    input  logic [        WIDTH-1:0] i_wmask = '1
 );
 
   localparam int ADDR_WIDTH = $clog2(DEPTH);
 
+  // simulation keeps flops unless BIC_RAM_MACROS asks for the macro models
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = (WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
+  localparam bit MACRO_VIEW = 1'b1;
+`elsif BIC_RAM_MACROS
+  localparam bit MACRO_VIEW = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACRO_VIEW = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACRO_VIEW && (FORCE_MACRO || WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
 
   if (!USE_MACRO) begin : g_flop
     logic [WIDTH-1:0] memory_r[DEPTH];
@@ -27,7 +33,7 @@ module bic_ram_1r1w
 
     always_ff @(posedge i_clk) begin
       if (i_we) begin
-        memory_r[i_waddr] <= i_wdata;
+        memory_r[i_waddr] <= (memory_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
       end
     end
 
@@ -53,6 +59,7 @@ module bic_ram_1r1w
     logic [ROW_WIDTH-1:0] write_row;
     logic [ROW_WIDTH-1:0] read_row_r;
     logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [PAD_WIDTH-1:0] wmask_pad;
     logic [PAD_WIDTH-1:0] rdata_row[ROWS];
     /* verilator lint_off UNUSEDSIGNAL */  // pad bits of the last macro column are never read
     logic [PAD_WIDTH-1:0] rdata_pad;
@@ -72,6 +79,7 @@ module bic_ram_1r1w
     end
 
     assign wdata_pad = PAD_WIDTH'(i_wdata);
+    assign wmask_pad = PAD_WIDTH'(i_wmask);
 
     // the row of the last read selects the output, so it holds like the macros do
     always_ff @(posedge i_clk) begin
@@ -91,9 +99,11 @@ module bic_ram_1r1w
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_wmask;
         logic [TILE_WIDTH-1:0] tile_rdata;
 
         assign tile_wdata = wdata_pad[c*TILE_WIDTH+:TILE_WIDTH];
+        assign tile_wmask = wmask_pad[c*TILE_WIDTH+:TILE_WIDTH];
         assign rdata_row[r][c*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
 
         case (KIND)
@@ -107,7 +117,7 @@ module bic_ram_1r1w
                 .wen_in   (write_enable),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata),
-                .wmask_in ('1)
+                .wmask_in (tile_wmask)
             );
           end
           1: begin : g_64x64
@@ -120,7 +130,7 @@ module bic_ram_1r1w
                 .wen_in   (write_enable),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata),
-                .wmask_in ('1)
+                .wmask_in (tile_wmask)
             );
           end
           default:
@@ -134,7 +144,7 @@ module bic_ram_1r1w
                 .wen_in   (write_enable),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata),
-                .wmask_in ('1)
+                .wmask_in (tile_wmask)
             );
           end
         endcase

@@ -12,6 +12,9 @@ module bic_lz4_dec_exec
   localparam int HIST_DEPTH = CLASSES * HIST_ROWS;
   localparam int HIST_ADDR_W = $clog2(HIST_DEPTH);
   localparam int OWNER_W = $clog2(RUNS);
+  localparam int WORD_ROWS = 4;
+  localparam int WORD_ROW_W = $clog2(WORD_ROWS);
+  localparam int WORD_DEPTH = HIST_DEPTH / WORD_ROWS;
 
   typedef logic [255:0][LANE_W-1:0] wrap_table_t;
 
@@ -52,14 +55,17 @@ module bic_lz4_dec_exec
   logic [WIN_BYTES-1:0] port_r;
   logic [WIN_BYTES-1:0][OWNER_W-1:0] owner_r;
   logic [CLASSES-1:0][BANKS-1:0][7:0] recent_r;
+  logic [PORTS-1:0][BANKS-1:0][WORD_ROW_W-1:0] read_row_r;
   window_t window_r;
 
+  logic [PORTS-1:0][BANKS-1:0][WORD_ROWS-1:0][7:0] hist_word;
   logic [PORTS-1:0][BANKS-1:0][7:0] hist_data;
   logic [WIN_BYTES-1:0][7:0] direct;
   logic [WIN_BYTES-1:0][7:0] lanes;
   logic [BANKS-1:0] write_enable;
   logic [BANKS-1:0][HIST_ADDR_W-1:0] write_addr;
   logic [BANKS-1:0][7:0] write_data;
+  logic [BANKS-1:0][WORD_ROWS-1:0][7:0] write_mask;
 
   // lane sources
   always_comb begin
@@ -154,21 +160,33 @@ module bic_lz4_dec_exec
     owner_r <= owner_nxt;
   end
 
-  // history banks, one copy per read port
+  // history banks, one copy per read port, four rows of a bank to a word
   for (genvar m = 0; m < PORTS; m++) begin : g_port
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       bic_ram_1r1w #(
-          .WIDTH(8),
-          .DEPTH(HIST_DEPTH)
+          .WIDTH      (WORD_ROWS * 8),
+          .DEPTH      (WORD_DEPTH),
+          .FORCE_MACRO(1'b1)
       ) u_hist (
           .i_clk  (i_clk),
           .i_re   (i_plan.valid && port_used[m]),
-          .i_raddr(read_addr[m][b]),
-          .o_rdata(hist_data[m][b]),
+          .i_raddr(read_addr[m][b][HIST_ADDR_W-1:WORD_ROW_W]),
+          .o_rdata(hist_word[m][b]),
           .i_we   (write_enable[b]),
-          .i_waddr(write_addr[b]),
-          .i_wdata(write_data[b])
+          .i_waddr(write_addr[b][HIST_ADDR_W-1:WORD_ROW_W]),
+          .i_wdata({WORD_ROWS{write_data[b]}}),
+          .i_wmask(write_mask[b])
       );
+
+      assign hist_data[m][b] = hist_word[m][b][read_row_r[m][b]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < PORTS; m++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        read_row_r[m][b] <= read_addr[m][b][WORD_ROW_W-1:0];
+      end
     end
   end
 
@@ -218,6 +236,8 @@ module bic_lz4_dec_exec
       write_enable[b] = valid_r && !last_r && ((LANE_W + 1)'(lane) < count_r);
       write_addr[b] = {ctx_r, row};
       write_data[b] = lanes[lane];
+      write_mask[b] = '0;
+      write_mask[b][write_addr[b][WORD_ROW_W-1:0]] = '1;
     end
   end
 
@@ -266,6 +286,15 @@ module bic_lz4_dec_exec
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && last_r |-> count_r == '0)
   else $error("bic_lz4_dec_exec: job end carries bytes");
+
+  // the banks return the old word when it is written on the same edge, so the recent
+  // register must cover every byte still being written
+  for (genvar j = 0; j < WIN_BYTES; j++) begin : g_history_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_plan.valid && kind_nxt[j] == LANE_HIST && write_enable[source_nxt[j]] |->
+        read_addr[port_nxt[j]][source_nxt[j]] != write_addr[source_nxt[j]])
+    else $error("bic_lz4_dec_exec: history read of a byte written on the same edge");
+  end
 `endif
 
 endmodule

@@ -205,7 +205,8 @@ module bic_lz4_dec_fetch
       .o_rdata(o_ram_rdata),
       .i_we   (beat_hit),
       .i_waddr(write_addr),
-      .i_wdata(i_rd_data)
+      .i_wdata(i_rd_data),
+      .i_wmask('1)
   );
 
   assign o_beat = beat_hit;
