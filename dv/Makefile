@@ -1,7 +1,13 @@
 ROOT := $(abspath ..)
 BUILD_ROOT ?= $(ROOT)/build
 override BUILD_ROOT := $(abspath $(BUILD_ROOT))
+# RAM_MACROS=1 puts the RAM wrappers on the macro models of dv/macros, in a build of its own
+RAM_MACROS ?= 0
+ifeq ($(RAM_MACROS),1)
+override BUILD := $(BUILD_ROOT)/dv_macros
+else
 override BUILD := $(BUILD_ROOT)/dv
+endif
 OBJ := $(BUILD)/obj
 LOGS := $(BUILD)/logs
 SIM := $(OBJ)/Vbic_tb_top
@@ -26,6 +32,10 @@ VFLAGS := --binary --timing --assert -j 4 \
 	--top-module bic_tb_top -Idv/tb \
 	-Mdir $(OBJ) -o Vbic_tb_top \
 	--MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+ifeq ($(RAM_MACROS),1)
+VFLAGS += +define+BIC_RAM_MACROS $(sort $(wildcard $(ROOT)/dv/macros/*.v))
+endif
 
 # the coverage build, with one data file per test next to its log
 COVERAGE ?= 0

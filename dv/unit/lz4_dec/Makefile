@@ -14,7 +14,10 @@ RTL   := $(ROOT)/rtl/pkg/bic_pkg.sv \
          $(ROOT)/rtl/lz4dec/bic_lz4_dec.sv
 TB    := $(abspath tb_lz4_dec.cpp) $(CASES)/corpus_gen.c
 
-VFLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique \
+# the RAM wrappers run on the macro models, so the macro path of the wrappers is simulated
+MACROS := $(wildcard $(ROOT)/dv/macros/fakeregfile_*.v)
+
+VFLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique +define+BIC_RAM_MACROS \
           -Wno-fatal -Wno-lint -Wno-style --top-module bic_lz4_dec \
           -CFLAGS "-O2 -I$(CASES)" -LDFLAGS "-llz4 -lm" -Mdir $(BUILD) -o Vbic_lz4_dec
 
@@ -26,9 +29,9 @@ test: build
 
 build: $(BUILD)/Vbic_lz4_dec
 
-$(BUILD)/Vbic_lz4_dec: $(RTL) $(TB)
+$(BUILD)/Vbic_lz4_dec: $(RTL) $(MACROS) $(TB)
 	mkdir -p $(BUILD)
-	verilator $(VFLAGS) $(RTL) $(TB)
+	verilator $(VFLAGS) $(RTL) $(MACROS) $(TB)
 
 clean:
 	rm -rf $(BUILD)
