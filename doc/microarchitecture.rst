@@ -811,6 +811,32 @@ destination tag and line index.
    * - ``o_done_valid``, ``o_done``
      - one per job after its last line, with ok or an error code
 
+Each read port has its own copy of both history contexts as sixteen banks, one per byte
+lane of the window. A bank holds 64 one-byte rows of each context and is a
+``bic_ram_1r1w`` of 32 words of 32 bits, placed as one ``fakeregfile_32x46``, so the
+history takes 32 macros. A word holds four consecutive rows of one context. The executor
+writes one byte of a word through the write mask, and it registers the low two row bits
+with the read address to pick the byte out of the word in stage 3. This is the shape of
+least area that keeps one read address per bank and port, since ``fakeregfile_128x64``
+with 8 of its 64 bits used would take 2.2 times the area.
+
+A window writes its bytes at the edge that ends its stage 3, and the next window's history
+read is taken at the same edge. The macro returns the old word when the word it reads is
+written at that edge, which is how the platform's own model of the macro behaves. The
+planner sends to the history only bytes more than 16 positions back, and the last 16 bytes
+of each context come from the recent register, so a read never needs the byte being
+written. An assertion in the executor checks this. The other three bytes of a word being
+written are left unchanged by the write mask and may be read at the same edge.
+
+The RAM wrappers use flops in simulation unless ``BIC_RAM_MACROS`` is defined, in which
+case they take the same macros as synthesis, simulated with the models in ``dv/macros``.
+The decompressor unit testbench is always built this way, and ``make -C dv test
+RAM_MACROS=1`` builds the top-level testbench so in ``build/dv_macros``. The models apply
+the write mask, return the old word on a read of a word written at the same edge, and hold
+their output in a cycle without a read. The platform's own model ORs the data into the
+word without the mask and drives unknown data in a cycle without a read. The decompressor
+unit test also passes with the models changed to drive unknown data in that cycle.
+
 The unit testbench measures the decode rate one job at a time without memory stalls. The
 rate is 1,024 bytes over the cycles from the last input beat to the last line, which
 include about 8 cycles of pipeline start-up per block, so a block decoded at a full window
