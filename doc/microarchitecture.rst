@@ -571,12 +571,44 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
      - ``fakeregfile_32x46``
      - 12
 
-The decompressor is the largest unit because its two 1 KB history contexts sit in flops,
-once for each of the two read ports, as 32 banks of 1,024 bits (179,104 cells and 33,024
-flops). Its two run queues add 74,549 cells and the executor 47,121 (figures of the
-earlier run). The worst path of the block starts at the read pointer of one context's
-block information queue and ends at the one-hot read position of the same context's run
-queue.
+In the tree of the table the decompressor is the largest unit, because its two 1 KB
+history contexts sit in flops, once for each of the two read ports, as 32 banks of 1,024
+bits (179,104 cells and 33,024 flops). Its two run queues add 74,549 cells and the
+executor 47,121 (figures of the earlier run). The worst path of the block starts at the
+read pointer of one context's block information queue and ends at the one-hot read
+position of the same context's run queue. The history banks have since moved into 32
+``fakeregfile_32x46`` macros (see the LZ4 decompressor section). The stock flow was
+started on the decompressor alone before and after that change, with a copy of the
+synthesis configuration naming ``bic_lz4_dec`` and ``rtl/lz4dec.f``, but neither run
+finished its technology mapping in the time available, so no cell count or slack of the
+new tree is given here.
+
+Each run queue holds 16 runs of 155 bits (kind, length, offset, code and 16 literal
+bytes). Up to four runs are written per cycle at any entry, and four heads are read
+through 16-way selects, so every bit has a four-way write select and feeds four read
+trees. The queues stay in flops. The planner computes the pop count from the heads in the
+same cycle, so the next heads are known only at the end of the cycle that uses them, and
+a RAM read has no cycle to take. A depth of 8 was tried in the decompressor unit test and
+lowered the decode rate as follows, so the depth stays 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Blocks
+     - Bytes per cycle at depth 16
+     - Bytes per cycle at depth 8
+   * - text corpus
+     - 13.45
+     - 12.53
+   * - pointer corpus
+     - 13.88
+     - 13.40
+   * - 113 sequences of 4 literals and a 5-byte match
+     - 14.03
+     - 11.01
+   * - 250 bare 4-byte matches with offsets of 32 or more
+     - 12.37
+     - 10.95
 
 The candidate table of the policy unit holds its 256 entries in flops (65,322 cells and
 10,450 flops).
