@@ -580,8 +580,28 @@ position of the same context's run queue. The history banks have since moved int
 ``fakeregfile_32x46`` macros (see the LZ4 decompressor section). The stock flow was
 started on the decompressor alone before and after that change, with a copy of the
 synthesis configuration naming ``bic_lz4_dec`` and ``rtl/lz4dec.f``, but neither run
-finished its technology mapping in the time available, so no cell count or slack of the
-new tree is given here.
+finished its technology mapping in the time available, so no ASAP7 cell count or slack
+of the new tree is given. The figures below are generic gates and flop bits from Yosys
+(``read_slang`` of ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black
+boxes, then ``proc``, ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``),
+without technology mapping. Yosys merges the two port copies of the flop history, because
+both are written alike, so the flop bits fall by about 16,000 here rather than 33,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Generic cells
+     - Flop bits
+     - Macros
+   * - history in flops
+     - 489,344
+     - 29,183
+     - 20
+   * - history in macros
+     - 436,384
+     - 12,607
+     - 52
 
 Each run queue holds 16 runs of 155 bits (kind, length, offset, code and 16 literal
 bytes). Up to four runs are written per cycle at any entry, and four heads are read
