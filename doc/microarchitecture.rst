@@ -581,12 +581,64 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
      - ``fakeregfile_32x46``
      - 12
 
-The decompressor is the largest unit because its two 1 KB history contexts sit in flops,
-once for each of the two read ports, as 32 banks of 1,024 bits (179,104 cells and 33,024
-flops). Its two run queues add 74,549 cells and the executor 47,121 (figures of the
-earlier run). The worst path of the block starts at the read pointer of one context's
-block information queue and ends at the one-hot read position of the same context's run
-queue.
+In the tree of the table the decompressor is the largest unit, because its two 1 KB
+history contexts sit in flops, once for each of the two read ports, as 32 banks of 1,024
+bits (179,104 cells and 33,024 flops). Its two run queues add 74,549 cells and the
+executor 47,121 (figures of the earlier run). The worst path of the block starts at the
+read pointer of one context's block information queue and ends at the one-hot read
+position of the same context's run queue. The history banks have since moved into 32
+``fakeregfile_32x46`` macros (see the LZ4 decompressor section). The stock flow was
+started on the decompressor alone before and after that change, with a copy of the
+synthesis configuration naming ``bic_lz4_dec`` and ``rtl/lz4dec.f``, but neither run
+finished its technology mapping in the time available, so no ASAP7 cell count or slack
+of the new tree is given. The figures below are generic gates and flop bits from Yosys
+(``read_slang`` of ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black
+boxes, then ``proc``, ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``),
+without technology mapping. Yosys merges the two port copies of the flop history, because
+both are written alike, so the flop bits fall by about 16,000 here rather than 33,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Generic cells
+     - Flop bits
+     - Macros
+   * - history in flops
+     - 489,344
+     - 29,183
+     - 20
+   * - history in macros
+     - 436,384
+     - 12,607
+     - 52
+
+Each run queue holds 16 runs of 155 bits (kind, length, offset, code and 16 literal
+bytes). Up to four runs are written per cycle at any entry, and four heads are read
+through 16-way selects, so every bit has a four-way write select and feeds four read
+trees. The queues stay in flops. The planner computes the pop count from the heads in the
+same cycle, so the next heads are known only at the end of the cycle that uses them, and
+a RAM read has no cycle to take. A depth of 8 was tried in the decompressor unit test and
+lowered the decode rate as follows, so the depth stays 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Blocks
+     - Bytes per cycle at depth 16
+     - Bytes per cycle at depth 8
+   * - text corpus
+     - 13.45
+     - 12.53
+   * - pointer corpus
+     - 13.88
+     - 13.40
+   * - 113 sequences of 4 literals and a 5-byte match
+     - 14.03
+     - 11.01
+   * - 250 bare 4-byte matches with offsets of 32 or more
+     - 12.37
+     - 10.95
 
 The candidate table of the policy unit holds its 256 entries in flops (65,322 cells and
 10,450 flops).
@@ -874,6 +926,32 @@ destination tag and line index.
      - one 64-byte line per cycle at most, no ready
    * - ``o_done_valid``, ``o_done``
      - one per job after its last line, with ok or an error code
+
+Each read port has its own copy of both history contexts as sixteen banks, one per byte
+lane of the window. A bank holds 64 one-byte rows of each context and is a
+``bic_ram_1r1w`` of 32 words of 32 bits, placed as one ``fakeregfile_32x46``, so the
+history takes 32 macros. A word holds four consecutive rows of one context. The executor
+writes one byte of a word through the write mask, and it registers the low two row bits
+with the read address to pick the byte out of the word in stage 3. This is the shape of
+least area that keeps one read address per bank and port, since ``fakeregfile_128x64``
+with 8 of its 64 bits used would take 2.2 times the area.
+
+A window writes its bytes at the edge that ends its stage 3, and the next window's history
+read is taken at the same edge. The macro returns the old word when the word it reads is
+written at that edge, which is how the platform's own model of the macro behaves. The
+planner sends to the history only bytes more than 16 positions back, and the last 16 bytes
+of each context come from the recent register, so a read never needs the byte being
+written. An assertion in the executor checks this. The other three bytes of a word being
+written are left unchanged by the write mask and may be read at the same edge.
+
+The RAM wrappers use flops in simulation unless ``BIC_RAM_MACROS`` is defined, in which
+case they take the same macros as synthesis, simulated with the models in ``dv/macros``.
+The decompressor unit testbench is always built this way, and ``make -C dv test
+RAM_MACROS=1`` builds the top-level testbench so in ``build/dv_macros``. The models apply
+the write mask, return the old word on a read of a word written at the same edge, and hold
+their output in a cycle without a read. The platform's own model ORs the data into the
+word without the mask and drives unknown data in a cycle without a read. The decompressor
+unit test also passes with the models changed to drive unknown data in that cycle.
 
 The unit testbench measures the decode rate one job at a time without memory stalls. The
 rate is 1,024 bytes over the cycles from the last input beat to the last line, which
