@@ -2,7 +2,8 @@
 // formal flow makes it a free value in every cycle and the proof cannot depend on it
 module bic_ram_1r1w #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 128
+    parameter int DEPTH = 128,
+    parameter bit FORCE_MACRO = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_re,
@@ -10,6 +11,7 @@ module bic_ram_1r1w #(
     output logic [        WIDTH-1:0] o_rdata,
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
-    input  logic [        WIDTH-1:0] i_wdata
+    input  logic [        WIDTH-1:0] i_wdata,
+    input  logic [        WIDTH-1:0] i_wmask
 );
 endmodule

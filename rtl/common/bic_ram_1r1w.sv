@@ -12,7 +12,7 @@ module bic_ram_1r1w
     input  logic                     i_we,
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
     input  logic [        WIDTH-1:0] i_wdata,
-    input  logic [        WIDTH-1:0] i_wmask = '1
+    input  logic [        WIDTH-1:0] i_wmask
 );
 
   localparam int ADDR_WIDTH = $clog2(DEPTH);

@@ -463,7 +463,8 @@ module bic_hazard_table
       .o_rdata(replay_fields),
       .i_we   (i_load_valid && !i_load_replay),
       .i_waddr(i_load_req.tag),
-      .i_wdata(load_fields)
+      .i_wdata(load_fields),
+      .i_wmask('1)
   );
 
   bic_ram_1r1w #(
@@ -476,7 +477,8 @@ module bic_hazard_table
       .o_rdata(look_fields),
       .i_we   (i_load_valid && !i_load_replay),
       .i_waddr(i_load_req.tag),
-      .i_wdata(load_fields)
+      .i_wdata(load_fields),
+      .i_wmask('1)
   );
 
   assign o_look_page      = look_fields.page;

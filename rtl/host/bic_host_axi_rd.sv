@@ -414,7 +414,8 @@ module bic_host_axi_rd
       .o_rdata(ram_rdata),
       .i_we   (rd_write),
       .i_waddr(write_slot),
-      .i_wdata(rd_data)
+      .i_wdata(rd_data),
+      .i_wmask('1)
   );
 
   // beat read from the buffer lands a cycle later

@@ -285,7 +285,8 @@ module bic_host_axi_wr
       .o_rdata(ram_rdata),
       .i_we   (store),
       .i_waddr(store_slot),
-      .i_wdata({i_host_wstrb, i_host_wdata})
+      .i_wdata({i_host_wstrb, i_host_wdata}),
+      .i_wmask('1)
   );
 
   // acceptance

@@ -102,7 +102,8 @@ module bic_host_cold
       .o_rdata(record),
       .i_we   (i_req_valid),
       .i_waddr(i_req_tag),
-      .i_wdata(record_in)
+      .i_wdata(record_in),
+      .i_wmask('1)
   );
 
   bic_fifo #(
@@ -320,7 +321,8 @@ module bic_host_cold
       .o_rdata(head),
       .i_we   (push),
       .i_waddr(write_ptr_r),
-      .i_wdata(push_entry)
+      .i_wdata(push_entry),
+      .i_wmask('1)
   );
 
   assign marker_pop = pop && head.marker;

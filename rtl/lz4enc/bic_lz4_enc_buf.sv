@@ -47,7 +47,8 @@ module bic_lz4_enc_buf
         .o_rdata(low_data),
         .i_we   (i_we),
         .i_waddr(i_wline),
-        .i_wdata(i_wdata[HALF_DATA_W-1:0])
+        .i_wdata(i_wdata[HALF_DATA_W-1:0]),
+        .i_wmask('1)
     );
 
     bic_ram_1r1w #(
@@ -60,7 +61,8 @@ module bic_lz4_enc_buf
         .o_rdata(high_data),
         .i_we   (i_we),
         .i_waddr(i_wline),
-        .i_wdata(i_wdata[DATA_W-1:HALF_DATA_W])
+        .i_wdata(i_wdata[DATA_W-1:HALF_DATA_W]),
+        .i_wmask('1)
     );
 
     assign o_rdata[p] = high_first_r ? {low_data, high_data} : {high_data, low_data};

@@ -273,7 +273,8 @@ module bic_lz4_enc_hash
         .o_rdata(bank_rdata[b]),
         .i_we   (i_advance && bank_sel[b]),
         .i_waddr(bank_index[b]),
-        .i_wdata(bank_wdata[b])
+        .i_wdata(bank_wdata[b]),
+        .i_wmask('1)
     );
   end
 

@@ -75,7 +75,8 @@ module bic_lz4_enc_stage
       .o_rdata(o_read_data),
       .i_we   (write),
       .i_waddr(write_addr),
-      .i_wdata(row_full ? span[LINE_BYTES-1:0] : row_r)
+      .i_wdata(row_full ? span[LINE_BYTES-1:0] : row_r),
+      .i_wmask('1)
   );
 
   always_ff @(posedge i_clk) begin

@@ -52,7 +52,8 @@ module bic_meta_hot
       .o_rdata(ram_row),
       .i_we   (write_valid_r),
       .i_waddr(write_set_r),
-      .i_wdata(write_row_r)
+      .i_wdata(write_row_r),
+      .i_wmask('1)
   );
 
   // the row was read a cycle ago, so it misses the write of this cycle and of the last one

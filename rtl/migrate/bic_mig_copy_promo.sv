@@ -184,7 +184,8 @@ module bic_mig_copy_promo
       .o_rdata(rdata),
       .i_we   (line),
       .i_waddr(RAM_ADDR_W'({line_region, i_line.line})),
-      .i_wdata(i_line.data)
+      .i_wdata(i_line.data),
+      .i_wmask('1)
   );
 
   // good blocks in completion order, and a frame is 4 KB aligned, so the block number fills
