@@ -194,7 +194,8 @@ never on the stage 3 path. Fills and tag writes use bubbles that the cache reque
 hotness arrays and the valid, dirty and pin flops are in ``bic_meta_store``, which also
 checks the pin limits of every set that stage 2 writes. The stage 2 decision, the victim
 choice and the stage 3 response are in ``bic_meta_decide``, and the FLUSH walk over the
-sets is in ``bic_meta_flush``.
+sets is in ``bic_meta_flush``. The victim choice of stage 2 masks the way that stage 3 pins
+in the same cycle when both work on one set, because that pin is not yet in the flops.
 
 Each hotness field also holds a written flag, which every host write hit sets (a replay
 that is not counted too, which also dirties the entry) and a fill or a migration commit
@@ -289,7 +290,8 @@ that the engine offers, so their allocations follow claim order. Policy offers a
 into another free slot, the last one counted from a start that advances every cycle, one per
 cycle and alternating between promotions and demotions, and only while more than two slots
 are free, so the last two always remain for host writes. Admission also needs ENABLE, no
-fatal state and a nonzero bandwidth cap.
+fatal state and a nonzero bandwidth cap. The slot offered to the pipeline excludes the slot
+a policy offer is admitted into in the same cycle, so the two never claim one slot.
 
 .. list-table::
    :header-rows: 1
