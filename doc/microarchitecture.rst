@@ -290,8 +290,8 @@ that the engine offers, so their allocations follow claim order. Policy offers a
 into another free slot, the last one counted from a start that advances every cycle, one per
 cycle and alternating between promotions and demotions, and only while more than two slots
 are free, so the last two always remain for host writes. Admission also needs ENABLE, no
-fatal state and a nonzero bandwidth cap. The slot offered to the pipeline excludes the slot
-a policy offer is admitted into in the same cycle, so the two never claim one slot.
+fatal state and a nonzero bandwidth cap. The slot for policy offers is never the slot
+offered to the pipeline in the same cycle, so the two never claim one slot.
 
 .. list-table::
    :header-rows: 1
