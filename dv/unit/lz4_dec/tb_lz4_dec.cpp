@@ -789,61 +789,87 @@ int main(int argc, char **argv) {
   const Corruption corruptions[] = {{"offset before start", 0}, {"offset zero", 1},       {"length overrun", 2},
                                     {"truncated input", 3},     {"trailing match", 4},    {"random bytes", 5},
                                     {"memory error", 6}};
+  auto liblz4_size = [&](const std::vector<uint8_t> &stream) {
+    std::vector<uint8_t> out(BLOCK);
+    return LZ4_decompress_safe(reinterpret_cast<const char *>(stream.data()), reinterpret_cast<char *>(out.data()),
+                               static_cast<int>(stream.size()), BLOCK);
+  };
+  auto corrupt = [&](int kind, int r, std::vector<uint8_t> &stream) {
+    auto sequences = walk(stream);
+    const SequenceInfo &seq = sequences[rnd_range(0, static_cast<int>(sequences.size()) - 1)];
+    switch (kind) {
+      case 0: {
+        int offset = seq.out_at_match + rnd_range(1, 40);
+        stream[seq.offset_at] = static_cast<uint8_t>(offset & 0xff);
+        stream[seq.offset_at + 1] = static_cast<uint8_t>(offset >> 8);
+        break;
+      }
+      case 1:
+        stream[seq.offset_at] = 0;
+        stream[seq.offset_at + 1] = 0;
+        break;
+      case 2: {
+        if (r % 2 == 0) {
+          // a zero block whose match runs past the end
+          std::vector<uint8_t> zero = {0x1f, 0x00, 0x01, 0x00, 0xff, 0xff, 0xff, 0xf3, 0x50, 0, 0, 0, 0, 0};
+          zero[7] = static_cast<uint8_t>(0xf4 + rnd_range(0, 10));
+          stream = zero;
+        } else {
+          // a longer match pushes the output past 1 KB without moving any later field
+          int match = stream[seq.token] & 15;
+          if (match < 15) stream[seq.token] = static_cast<uint8_t>(stream[seq.token] + rnd_range(1, 15 - match));
+        }
+        break;
+      }
+      case 3:
+        stream.resize(stream.size() - static_cast<size_t>(rnd_range(1, 40)));
+        break;
+      case 4: {
+        size_t cut = sequences.back().offset_at + 2;
+        stream.resize(cut);
+        break;
+      }
+      case 5: {
+        int flips = rnd_range(1, 3);
+        for (int f = 0; f < flips; f++) stream[rnd_range(0, static_cast<int>(stream.size()) - 1)] ^= 1 << rnd_range(0, 7);
+        break;
+      }
+      default:
+        break;
+    }
+  };
+
+  // Every stream of kinds 0 to 4 must fail the reference, so a corruption that leaves a valid block is made again
+  // from a fresh stream. liblz4's safe decoder accepts an offset of zero, which only the reference rejects.
   for (const auto &corruption : corruptions) {
     int group = bench.add_group(std::string("corrupt ") + corruption.name);
     int count = corruption.kind == 5 ? 80 : 12;
+    bool must_fail = corruption.kind <= 4;
+    int remade = 0;
+    int liblz4_rejects = 0;
+    int reference_rejects = 0;
     for (int r = 0; r < count; r++) {
-      std::vector<uint8_t> stream = text_stream(3000 + r);
-      auto sequences = walk(stream);
-      const SequenceInfo &seq = sequences[rnd_range(0, static_cast<int>(sequences.size()) - 1)];
+      std::vector<uint8_t> stream;
       Job *job = nullptr;
-      switch (corruption.kind) {
-        case 0: {
-          int offset = seq.out_at_match + rnd_range(1, 40);
-          stream[seq.offset_at] = static_cast<uint8_t>(offset & 0xff);
-          stream[seq.offset_at + 1] = static_cast<uint8_t>(offset >> 8);
-          break;
-        }
-        case 1:
-          stream[seq.offset_at] = 0;
-          stream[seq.offset_at + 1] = 0;
-          break;
-        case 2: {
-          if (r % 2 == 0) {
-            // a zero block whose match runs past the end
-            std::vector<uint8_t> zero = {0x1f, 0x00, 0x01, 0x00, 0xff, 0xff, 0xff, 0xf3, 0x50, 0, 0, 0, 0, 0};
-            zero[7] = static_cast<uint8_t>(0xf4 + r);
-            stream = zero;
-          } else {
-            stream[seq.token] |= 0xf0;
-            stream.back() = 0xff;
-          }
-          break;
-        }
-        case 3:
-          stream.resize(stream.size() - static_cast<size_t>(rnd_range(1, 40)));
-          break;
-        case 4: {
-          auto last = walk(stream);
-          size_t cut = last.back().offset_at + 2;
-          stream.resize(cut);
-          break;
-        }
-        case 5: {
-          int flips = rnd_range(1, 3);
-          for (int f = 0; f < flips; f++) stream[rnd_range(0, static_cast<int>(stream.size()) - 1)] ^= 1 << rnd_range(0, 7);
-          break;
-        }
-        default:
-          break;
+      for (int attempt = 0; attempt < 64; attempt++) {
+        stream = text_stream(3000 + r + 100 * attempt);
+        corrupt(corruption.kind, r, stream);
+        uint8_t scratch[BLOCK];
+        if (!must_fail || !reference_decode(stream, scratch)) break;
+        remade++;
       }
+      if (liblz4_size(stream) != BLOCK) liblz4_rejects++;
       job = bench.make_stream_job(group, r % 3 == 0 ? PROMO : HOST, stream);
+      if (!job->expect_ok) reference_rejects++;
       if (corruption.kind == 6) job->mem_err = true;
-      if (corruption.kind != 5 && corruption.kind != 6 && job->expect_ok) {
-        std::printf("bench: corrupted stream '%s' still passes the reference\n", corruption.name);
+      if (must_fail && job->expect_ok) {
+        std::printf("bench: corrupted stream '%s' %d is still valid after 64 attempts\n", corruption.name, r);
+        bench.fail_group(group, "corrupted stream still valid");
       }
       bench.submit(job, bench.cycle() + r * 30);
     }
+    std::printf("corrupt %s: %d streams, %d rejected by LZ4_decompress_safe, %d by the reference, %d remade\n",
+                corruption.name, count, liblz4_rejects, reference_rejects, remade);
     bench.run_until_idle(100000);
   }
 
