@@ -234,9 +234,29 @@ Review findings and targets
        then refills the frame stack and several extent stacks at once. Ownership after every
        FLUSH, and a write to every page at the end.
      - O3
+   * - ``parked_migration_throughput``
+     - Random single-beat hot reads and writes run over 1,024 cached pages in two phases.
+       First a host write parks on a policy promotion (started by one read at a promotion
+       threshold of 0) whose decode shares the decompressor with 24 open host cold reads and
+       whose frame writes the DRAM model answers 4,000 cycles late. Then reads and a write
+       reach a page under demotion whose extent writes are answered 4,000 cycles late, the
+       write at the commit drain. The longest wait of those requests and the hot rate are
+       printed. Nothing in the specification bounds the wait except the watchdog, and it is
+       set by the held memory writes plus the decode. Hot traffic must not pause for more
+       than 1,000 cycles and must keep at least half of the port bandwidth, because intake
+       may stop only after 6,145 later requests.
+     - O4, B5
+   * - ``mig_port_hold`` (five seeds)
+     - Demotions of three pages of every corpus, then policy promotions and write-triggered
+       promotions started together, then demotions with host writes among them, while the
+       memory AW, W and AR ready signals are held low for 100 to 1,500 cycles at a time and
+       are random between. Several migration slots therefore ask for the port while another
+       slot's operation is held. Every read is checked against the model, the demoted tiers
+       against liblz4, and ownership after every FLUSH.
+     - L3
 
-``parked_throughput`` and ``write_queue_latency`` print ``MEASURE`` lines. A figure below
-its target fails the test.
+``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
+``MEASURE`` lines. A figure below its target fails the test.
 
 Registers, errors and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -656,7 +676,11 @@ Unit tests
    * - LZ4 decompressor
      - liblz4 streams from every corpus, offsets 1 to 15, longest runs, raw blocks at every
        alignment, preemption, urgent promotions, corrupt streams and memory errors, reset
-       in traffic and a job in the first cycle after reset, decode rate per corpus
+       in traffic and a job in the first cycle after reset, decode rate per corpus. Each
+       corrupted stream of the five named kinds is made again from a fresh stream until the
+       reference rejects it, and the bench prints how many of each kind liblz4's safe
+       decoder and the reference rejected. liblz4 accepts an offset of zero, which only the
+       reference rejects.
    * - LZ4 compressor
      - every block decoded by liblz4, raw fallback, all-zero and over-3 KB pages, end of
        block rules, bank conflicts, reset, input rate per corpus and on a sequence every 5
