@@ -4,6 +4,8 @@
     case (name)
       "refill_ar_held": refill_ar_held();
       "demote_repin": demote_repin();
+      "parked_migration_throughput": parked_migration_throughput();
+      "mig_port_hold": mig_port_hold();
       default: found = 0;
     endcase
   endtask
@@ -134,4 +136,302 @@
     read_every_line(demote_pages);
     write_back_hot("repeated demotion, written back");
     ownership_check("repeated demotion, written back");
+  endtask
+
+  // traffic shared with forked processes
+  bit hot_traffic_on;
+  bit cold_readers_on;
+  bit cold_readers_paused;
+  bit port_hold_on;
+  host_txn hot_traffic[$];
+  host_txn cold_reader_open[$];
+  longint first_extent_aw;
+
+  // single-beat hot reads and writes with IDs 0 to 47, up to 160 requests pending
+  task automatic hot_traffic_run(int unsigned pages);
+    while (hot_traffic_on && !stop_requested) begin
+      host_txn txn;
+      while (host.pending >= 160 && !stop_requested) @(posedge env.host_vif.clk);
+      txn = random_txn(0, pages, 50, 0, 48);
+      host.submit(txn);
+      hot_traffic.push_back(txn);
+    end
+  endtask
+
+  // cold reads of one line or one block with IDs 48 to 55, up to 24 open
+  task automatic cold_readers_run();
+    while (cold_readers_on && !stop_requested) begin
+      longint unsigned page = cold_pages[$urandom_range(cold_pages.size() - 1, 0)];
+      host_txn txn;
+      while (cold_reader_open.size() > 0 && cold_reader_open[0].done) void'(cold_reader_open.pop_front());
+      if (cold_readers_paused || cold_reader_open.size() >= 24) begin
+        @(posedge env.host_vif.clk);
+        continue;
+      end
+      if ($urandom_range(1, 0)) txn = make_read(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR,
+                                                48 + $urandom_range(7, 0));
+      else txn = make_read(line_addr(page, 16 * $urandom_range(3, 0)), 15, BURST_INCR, 48 + $urandom_range(7, 0));
+      host.submit(txn);
+      cold_reader_open.push_back(txn);
+    end
+  endtask
+
+  // the reader process pops finished reads meanwhile, so a copy is walked
+  task automatic cold_readers_accepted();
+    host_txn open[$] = cold_reader_open;
+    foreach (open[i]) while (!open[i].accepted && !open[i].dropped && !stop_requested) @(posedge env.host_vif.clk);
+  endtask
+
+  // hot beats completed in a window, and the longest gap between hot completions inside it
+  function automatic void hot_window(longint start, longint stop, output real rate, output longint stall);
+    longint done[$];
+    longint beats = 0;
+    longint last = start;
+    foreach (hot_traffic[i])
+      if (hot_traffic[i].done && hot_traffic[i].done_cycle >= start && hot_traffic[i].done_cycle <= stop) begin
+        done.push_back(hot_traffic[i].done_cycle);
+        beats += hot_traffic[i].len + 1;
+      end
+    done.sort();
+    stall = 0;
+    foreach (done[i]) begin
+      if (done[i] - last > stall) stall = done[i] - last;
+      last = done[i];
+    end
+    if (stop - last > stall) stall = stop - last;
+    rate = stop > start ? real'(beats) / real'(stop - start) : 0.0;
+  endfunction
+
+  task automatic report_parked(string what, longint start, longint stop, longint wait_cycles);
+    real rate;
+    longint stall;
+    hot_window(start, stop, rate, stall);
+    $display("MEASURE %-44s %8.2f cycles (reported only)", {what, ", longest wait"}, real'(wait_cycles));
+    $display("MEASURE %-44s %8.2f %% (reported only)", {what, ", hot rate"}, 100.0 * rate);
+    $display("MEASURE %-44s %8.2f cycles (at most 1000)", {what, ", hot stall"}, real'(stall));
+    if (stall > 1000 || rate < 0.5)
+      tb_error($sformatf("%s: hot traffic stalled for %0d cycles, %0.1f%% of port bandwidth over %0d cycles", what,
+                         stall, 100.0 * rate, stop - start));
+  endtask
+
+  task automatic extent_aw_watch();
+    first_extent_aw = -1;
+    while (first_extent_aw < 0 && hot_traffic_on && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.awvalid && mem.vif.awready && in_extent_pools(longint'(mem.vif.awaddr))) first_extent_aw = cycle;
+    end
+  endtask
+
+  // Random single-beat hot traffic runs over 1,024 pages while a host write waits on a migration of another page.
+  // In the first phase the write parks on a policy promotion whose decode competes with a steady stream of host cold
+  // reads and whose frame writes are answered 4,000 cycles late. In the second phase a demotion's extent writes are
+  // answered 4,000 cycles late, reads of the page run during it and a write lands at its commit drain.
+  task automatic parked_migration_throughput();
+    int unsigned pages = 1024;
+    longint unsigned promoted = 3100;
+    longint unsigned demoted = 3200;
+    longint unsigned slow_low;
+    longint unsigned count_base;
+    longint unsigned count_now;
+    longint probe_worst = 0;
+    longint due;
+    bit [31:0] pool[4];
+    bit [31:0] free_before;
+    bit [31:0] free_now;
+    host_txn trigger;
+    host_txn parked;
+    host_txn probes[$];
+    layout.place(4096, pages + 96, 48);
+    layout.hold_tiers();
+    env.strict_tier = 0;
+    env.start();
+    quiet_knobs();
+    env.watchdog_cycles = 30000;
+    cold_pages.delete();
+    cold_labels.delete();
+    for (int n = 0; n < 3; n++) preload_corpora(3000 + 10 * n, 60 + n);
+    void'(cold_pack_corpus(CORPUS_TEXT, 90));
+    if (env.place_cold(promoted) < 0) tb_error("testbench: the promoted page does not fit 3 KB");
+    materialize(0, pages, 128);
+
+    // frames from the bump index on have never been used, so only the promotion writes them
+    read_pool(0, pool);
+    slow_low = longint'(layout.pool_base[0]) * 512 + longint'(pool[2]) * 4096;
+    mem.add_slow(slow_low, longint'(layout.pool_count[0] - pool[2]) * 4096);
+    mem.slow_extra = 4000;
+
+    hot_traffic.delete();
+    hot_traffic_on = 1;
+    cold_readers_on = 1;
+    cold_readers_paused = 0;
+    fork
+      hot_traffic_run(pages);
+      cold_readers_run();
+    join_none
+    env.wait_cycles(2000);
+
+    // A threshold of zero promotes the next cold page read, so no reader read may be in the pipeline meanwhile.
+    cold_readers_paused = 1;
+    cold_readers_accepted();
+    env.wait_cycles(300);
+    apb.read(REG_FREE_COUNT, free_before);
+    apb.write(REG_THRESH, {18'd0, 6'(layout.demote_threshold), 2'd0, 6'd0});
+    trigger = make_read(line_addr(promoted, 5), 0, BURST_INCR, 56);
+    host.submit(trigger);
+    free_now = free_before;
+    for (int waited = 0; waited < 400 && free_now >= free_before && !stop_requested; waited++)
+      apb.read(REG_FREE_COUNT, free_now);
+    apb.write(REG_THRESH, {18'd0, 6'(layout.demote_threshold), 2'd0, 6'd63});
+    if (free_now >= free_before) tb_error("no frame was taken after the read of the page at a threshold of zero");
+    parked = make_write(line_addr(promoted, 9), 0, BURST_INCR, 60);
+    host.submit(parked);
+    cold_readers_paused = 0;
+    wait_txn(parked);
+    check_txn_resp(parked, RESP_OKAY, "write parked on a policy promotion");
+    report_parked("promotion with a parked write", parked.accept_cycle, parked.done_cycle,
+                  parked.done_cycle - parked.accept_cycle);
+
+    // counts stop moving, and every hot page but the demoted one is written twice more
+    cold_readers_on = 0;
+    hot_traffic_on = 0;
+    env.wait_host_idle();
+    mem.slow.delete();
+    apb.write(REG_EPOCH_LEN, 0);
+    materialize(0, pages, 128);
+    materialize(0, pages, 128);
+    write_now(line_addr(promoted, 1));
+    write_now(line_addr(promoted, 2));
+    void'(cold_pack_corpus(CORPUS_POINTER, 91));
+    env.write_image(demoted, 3);
+    for (int c = 1; c < POOLS; c++)
+      mem.add_slow(longint'(layout.pool_base[c]) * 512, longint'(layout.pool_count[c]) * POOL_UNITS[c] * 512);
+    read_stat(STAT_DEMOTE, count_base);
+
+    hot_traffic_on = 1;
+    fork
+      hot_traffic_run(pages);
+      extent_aw_watch();
+    join_none
+    env.wait_cycles(1000);
+    demotion_on(1);
+    while (first_extent_aw < 0 && cycle < 200000 && !stop_requested) @(posedge env.host_vif.clk);
+    if (first_extent_aw < 0) tb_error("no demotion wrote an extent");
+    env.wait_cycles(120);
+    due = extent_b_due();
+    while (cycle < due - 2 && !stop_requested) begin
+      host_txn probe = make_read(line_addr(demoted, $urandom_range(63, 0)), 0, BURST_INCR, 57);
+      host.submit(probe);
+      probes.push_back(probe);
+      env.wait_cycles(100);
+    end
+    parked = make_write(line_addr(demoted, 11), 0, BURST_INCR, 61);
+    host.submit(parked);
+    probes.push_back(parked);
+    wait_txn(parked);
+    demotion_off();
+    foreach (probes[i]) begin
+      wait_txn(probes[i]);
+      check_txn_resp(probes[i], RESP_OKAY, "request to the page under demotion");
+      if (probes[i].done_cycle - probes[i].accept_cycle > probe_worst)
+        probe_worst = probes[i].done_cycle - probes[i].accept_cycle;
+    end
+    read_stat(STAT_DEMOTE, count_now);
+    tb_note($sformatf("%0d demotions, %0d requests to page %0d, write at the drain took %0d cycles",
+                      count_now - count_base, probes.size(), demoted, parked.done_cycle - parked.accept_cycle));
+    report_parked("demotion with requests to its page", first_extent_aw, parked.done_cycle, probe_worst);
+
+    hot_traffic_on = 0;
+    env.wait_host_idle();
+    mem.slow.delete();
+    mem.slow_extra = 0;
+    ownership_check("end of test");
+    read_every_line(cold_pages);
+    read_now(line_addr(promoted, 0), 63);
+    read_now(line_addr(demoted, 0), 63);
+    ownership_check("read back");
+  endtask
+
+  // AW, W and AR of the memory port are each held low for stretches of 100 to 1,500 cycles, and are random between
+  task automatic port_hold_run();
+    while (port_hold_on && !stop_requested) begin
+      int unsigned held = $urandom_range(7, 1);
+      if (held[0]) mem.aw_ready_percent = 0;
+      if (held[1]) mem.w_ready_percent = 0;
+      if (held[2]) mem.ar_ready_percent = 0;
+      env.wait_cycles($urandom_range(1500, 100));
+      mem.aw_ready_percent = $urandom_range(100, 30);
+      mem.w_ready_percent = $urandom_range(100, 30);
+      mem.ar_ready_percent = $urandom_range(100, 30);
+      env.wait_cycles($urandom_range(800, 100));
+    end
+    mem.aw_ready_percent = 100;
+    mem.w_ready_percent = 100;
+    mem.ar_ready_percent = 100;
+  endtask
+
+  // Demotions of every corpus, then policy promotions and write-triggered promotions, several in flight at a time,
+  // while the memory port holds its request channels. Reads are checked against the model, and the demoted tiers
+  // against liblz4.
+  task automatic mig_port_hold();
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint unsigned promotions;
+    longint unsigned cold[$];
+    demote_start(1024, 128, 24);
+    write_corpora(100, 3, 1700);
+    ownership_check("before demotion");
+    env.watchdog_cycles = 60000;
+    port_hold_on = 1;
+    fork
+      port_hold_run();
+    join_none
+
+    // demotions
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved, 800000, 200000);
+    demotion_off();
+    tb_note($sformatf("%0d demotions with the port held", moved));
+    if (moved == 0) tb_error("no demotion was committed");
+    read_every_line(demote_pages);
+    ownership_check("demoted");
+    expect_demoted_tiers("demoted with the port held");
+    foreach (demote_pages[i]) if (entry_tier(demote_pages[i]) == TIER_COLD) cold.push_back(demote_pages[i]);
+    if (cold.size() < 8) tb_error($sformatf("only %0d pages went cold", cold.size()));
+
+    // policy promotions of the first half, write-triggered ones of the rest, all started together
+    read_stat(STAT_PROMOTE, promotions);
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd3});
+    foreach (cold[i])
+      if (i < cold.size() / 2)
+        for (int n = 0; n < 4; n++) host.submit(make_read(line_addr(cold[i], 13 * n), 0, BURST_INCR, i % 8));
+      else host.submit(make_write(line_addr(cold[i], $urandom_range(63, 0)), 0, BURST_INCR, 8 + i % 8, 1));
+    env.wait_host_idle();
+    env.wait_cycles(20000);
+    apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd63});
+    read_stat(STAT_PROMOTE, count_base);
+    tb_note($sformatf("%0d promotions with the port held", count_base - promotions));
+    if (count_base - promotions < cold.size() / 2)
+      tb_error($sformatf("%0d promotions of %0d cold pages", count_base - promotions, cold.size()));
+    read_every_line(demote_pages);
+    ownership_check("promoted");
+
+    // a second round of demotions and host writes that promote or abandon them
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    for (int i = 0; i < 60 && !stop_requested; i++) begin
+      longint unsigned page = demote_pages[$urandom_range(demote_pages.size() - 1, 0)];
+      host.submit(make_write(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, 16 + i % 8, 1));
+      env.wait_cycles($urandom_range(400, 20));
+    end
+    env.wait_host_idle();
+    demotion_settle(count_base, moved, 800000, 200000);
+    demotion_off();
+    tb_note($sformatf("second round: %0d demotions", moved));
+    port_hold_on = 0;
+    env.wait_cycles(2000);
+    read_every_line(demote_pages);
+    ownership_check("second round");
+    write_back_hot("written back");
+    ownership_check("end of test");
   endtask
