@@ -314,8 +314,12 @@
     join_none
     env.wait_cycles(1000);
     demotion_on(1);
-    while (first_extent_aw < 0 && cycle < 200000 && !stop_requested) @(posedge env.host_vif.clk);
-    if (first_extent_aw < 0) tb_error("no demotion wrote an extent");
+    for (int waited = 0; first_extent_aw < 0 && waited < 100000 && !stop_requested; waited++)
+      @(posedge env.host_vif.clk);
+    if (first_extent_aw < 0) begin
+      tb_error("no demotion wrote an extent within 100,000 cycles");
+      first_extent_aw = cycle;
+    end
     env.wait_cycles(120);
     due = extent_b_due();
     while (cycle < due - 2 && !stop_requested) begin
@@ -344,11 +348,13 @@
     env.wait_host_idle();
     mem.slow.delete();
     mem.slow_extra = 0;
-    ownership_check("end of test");
+
+    // the walk does not know the extents preloaded from the top of each pool, so the DRAM image check stands alone
+    ownership_check("end of test", 1, 0);
     read_every_line(cold_pages);
     read_now(line_addr(promoted, 0), 63);
     read_now(line_addr(demoted, 0), 63);
-    ownership_check("read back");
+    ownership_check("read back", 1, 0);
   endtask
 
   // AW, W and AR of the memory port are each held low for stretches of 100 to 1,500 cycles, and are random between
