@@ -119,6 +119,10 @@ module bic_host_axi
   ar_t                    ar;
   logic                   rd_arready;
   logic                   ar_held_nxt;
+  logic                   ar_held_young_r;
+  logic                   ar_after_write;
+  logic                   wr_last_waiting;
+  logic      [PAGE_W-1:0] wr_last_page;
   logic      [OPEN_W-1:0] open_reads_r;
   logic      [OPEN_W-1:0] open_reads_nxt;
   cfg_t                   rd_cfg;
@@ -150,7 +154,12 @@ module bic_host_axi
   assign ar_take        = i_host_arvalid && ar_ready_r;
   assign ar_valid       = ar_held_r || ar_take;
   assign ar             = ar_held_r ? ar_held_data_r : ar_in;
-  assign ar_held_nxt    = ar_valid && !rd_arready;
+  assign ar_held_nxt    = ar_valid && (!rd_arready || ar_after_write);
+
+  // A read that arrives while the last W beat of a write to its page waits is younger than the
+  // write. It is held until that beat is taken, and the write is then not deferred for it.
+  assign ar_after_write = wr_last_waiting && (wr_last_page == ar.addr[HOST_ADDR_W-1:PAGE_OFS_W]) &&
+      (!ar_held_r || ar_held_young_r);
 
   always_comb begin
     rd_cfg = i_cfg;
@@ -169,13 +178,15 @@ module bic_host_axi
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_ready_r   <= 1'b0;
-      ar_held_r    <= 1'b0;
-      open_reads_r <= '0;
+      ar_ready_r      <= 1'b0;
+      ar_held_r       <= 1'b0;
+      ar_held_young_r <= 1'b0;
+      open_reads_r    <= '0;
     end else begin
-      ar_ready_r   <= !ar_held_nxt && !wr_defer_next && (32'(open_reads_nxt) < OPEN_READS);
-      ar_held_r    <= ar_held_nxt;
-      open_reads_r <= open_reads_nxt;
+      ar_ready_r      <= !ar_held_nxt && !wr_defer_next && (32'(open_reads_nxt) < OPEN_READS);
+      ar_held_r       <= ar_held_nxt;
+      ar_held_young_r <= ar_held_nxt && ar_after_write;
+      open_reads_r    <= open_reads_nxt;
     end
   end
 
@@ -206,9 +217,11 @@ module bic_host_axi
       .i_cfg             (i_cfg),
       .i_live            (live_r),
       .i_room            (room),
-      .i_hold_valid      (ar_held_r),
+      .i_hold_valid      (ar_held_r && !ar_held_young_r),
       .i_hold_page       (ar_held_data_r.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
       .o_defer_next      (wr_defer_next),
+      .o_last_waiting    (wr_last_waiting),
+      .o_last_page       (wr_last_page),
       .i_host_awvalid    (i_host_awvalid),
       .o_host_awready    (o_host_awready),
       .i_host_awid       (i_host_awid),
@@ -257,7 +270,7 @@ module bic_host_axi
       .i_cfg         (rd_cfg),
       .i_live        (live_r),
       .i_room        (room),
-      .i_host_arvalid(ar_valid),
+      .i_host_arvalid(ar_valid && !ar_after_write),
       .o_host_arready(rd_arready),
       .i_host_arid   (ar.id),
       .i_host_araddr (ar.addr),

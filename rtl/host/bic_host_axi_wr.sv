@@ -12,6 +12,8 @@ module bic_host_axi_wr
     input  logic                        i_hold_valid,
     input  logic      [     PAGE_W-1:0] i_hold_page,
     output logic                        o_defer_next,
+    output logic                        o_last_waiting,
+    output logic      [     PAGE_W-1:0] o_last_page,
     input  logic                        i_host_awvalid,
     output logic                        o_host_awready,
     input  logic      [       ID_W-1:0] i_host_awid,
@@ -23,10 +25,7 @@ module bic_host_axi_wr
     output logic                        o_host_wready,
     input  logic      [     DATA_W-1:0] i_host_wdata,
     input  logic      [     STRB_W-1:0] i_host_wstrb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the beat count from AWLEN marks the last beat, WLAST is only checked
     input  logic                        i_host_wlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                        o_host_bvalid,
     input  logic                        i_host_bready,
     output logic      [       ID_W-1:0] o_host_bid,
@@ -71,6 +70,12 @@ module bic_host_axi_wr
   } aw_t;
 
   typedef struct packed {
+    logic              last;
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+  } w_t;
+
+  typedef struct packed {
     logic [BUF_IDX_W-1:0] base;
     logic [CLASS_W-1:0]   size_class;
     logic [LINE_W-1:0]    len;
@@ -84,7 +89,6 @@ module bic_host_axi_wr
   /* verilator lint_off UNUSEDSIGNAL */
   // used by assertions only, and the B pick already passes over blocked tags
   logic                                          buffer_empty;
-  logic       [   AW_COUNT_W-1:0]                aw_count;
   logic       [   WRITE_TAGS-1:0]                blocked;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -92,13 +96,15 @@ module bic_host_axi_wr
   logic       [   WRITE_TAGS-1:0]                busy;
   logic       [   WRITE_TAGS-1:0]                done_r;
   logic       [   WRITE_TAGS-1:0]                owns_r;
-  tag_info_t                                     info_r        [WRITE_TAGS];
-  logic       [         ID_W-1:0]                tag_id        [WRITE_TAGS];
-  logic       [   AXI_RESP_W-1:0]                resp_r        [WRITE_TAGS];
+  tag_info_t                                     info_r           [WRITE_TAGS];
+  logic       [         ID_W-1:0]                tag_id           [WRITE_TAGS];
+  logic       [   AXI_RESP_W-1:0]                resp_r           [WRITE_TAGS];
 
   // address queue and the write at its head
   aw_t                                           aw_in;
   logic                                          aw_ready;
+  logic                                          aw_push;
+  logic       [   AW_COUNT_W-1:0]                aw_count;
   logic                                          head_valid;
   aw_t                                           head;
   logic                                          shape_bad;
@@ -112,6 +118,16 @@ module bic_host_axi_wr
   logic       [      CLASS_W-1:0]                size_class;
 
   // data intake
+  w_t                                            w_in;
+  logic                                          w_ready_r;
+  logic                                          w_port_take;
+  logic                                          w_hold_valid_r;
+  logic                                          w_hold_valid_nxt;
+  w_t                                            w_hold_r;
+  logic                                          head_valid_nxt;
+  logic                                          w_valid;
+  logic                                          w_ready;
+  w_t                                            w_beat;
   logic       [    AXI_LEN_W-1:0]                beat_r;
   logic                                          head_owns_r;
   logic       [    BUF_IDX_W-1:0]                head_base_r;
@@ -134,9 +150,9 @@ module bic_host_axi_wr
 
   // data out toward memory
   logic       [   WRITE_TAGS-1:0]                granted_r;
-  logic       [    BUF_IDX_W-1:0]                tag_base      [WRITE_TAGS];
-  logic       [      CLASS_W-1:0]                tag_class     [WRITE_TAGS];
-  logic       [       LINE_W-1:0]                tag_len       [WRITE_TAGS];
+  logic       [    BUF_IDX_W-1:0]                tag_base         [WRITE_TAGS];
+  logic       [      CLASS_W-1:0]                tag_class        [WRITE_TAGS];
+  logic       [       LINE_W-1:0]                tag_len          [WRITE_TAGS];
   logic                                          ram_read;
   logic       [    BUF_IDX_W-1:0]                ram_raddr;
   logic       [STRB_W+DATA_W-1:0]                ram_rdata;
@@ -231,13 +247,47 @@ module bic_host_axi_wr
       .o_empty     (buffer_empty)
   );
 
+  // W ready and hold register
+  // WREADY is a flop, raised only when an AW will be at the queue head and no write is deferred.
+  // A beat the head cannot take at once waits in the hold register, and a beat it can take
+  // bypasses it, so a write is normally accepted in the cycle of its last W handshake. A last
+  // beat that waits is reported, so that a later read to its page is held back.
+  assign w_in.last = i_host_wlast;
+  assign w_in.strb = i_host_wstrb;
+  assign w_in.data = i_host_wdata;
+
+  assign o_host_wready = w_ready_r;
+  assign w_port_take = i_host_wvalid && w_ready_r;
+  assign w_valid = w_hold_valid_r || w_port_take;
+  assign w_beat = w_hold_valid_r ? w_hold_r : w_in;
+  assign w_hold_valid_nxt = w_valid && !beat_take;
+
+  assign aw_push = i_host_awvalid && aw_ready;
+  assign head_valid_nxt = aw_push || (aw_count > AW_COUNT_W'(accept));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_hold_valid_r <= 1'b0;
+      w_ready_r      <= 1'b0;
+    end else begin
+      w_hold_valid_r <= w_hold_valid_nxt;
+      w_ready_r      <= !w_hold_valid_nxt && head_valid_nxt && !o_defer_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_port_take && !beat_take) begin
+      w_hold_r <= w_in;
+    end
+  end
+
   // data beats, buffered unless the burst shape is bad; enable and fatal are sampled on the
   // last beat only, so a write that straddles a change of ENABLE keeps all of its data
   assign head_last = (beat_r == head.len);
   assign need_block = !head_owns_r && !shape_bad && !(head_last && reject);
-  assign o_host_wready = i_live && head_valid && !defer_r && (!need_block || block_ready) &&
+  assign w_ready = i_live && head_valid && !defer_r && (!need_block || block_ready) &&
       (!head_last || (tag_avail && i_room));
-  assign beat_take = i_host_wvalid && o_host_wready;
+  assign beat_take = w_valid && w_ready;
   assign alloc_take = beat_take && need_block;
   assign store = beat_take && (head_owns_r || need_block) && !(head_last && reject);
 
@@ -248,6 +298,8 @@ module bic_host_axi_wr
   assign accept = (beat_take && head_last && !defer_start) ||
       (defer_r && !hold_conflict && tag_avail && i_room);
   assign o_defer_next = defer_start || (defer_r && !accept);
+  assign o_last_waiting = head_last && (w_hold_valid_r || w_port_take) && !beat_take;
+  assign o_last_page = page;
   assign base_cur = head_owns_r ? head_base_r : block_base;
   assign store_slot = base_cur | BUF_IDX_W'((start + beat_r[LINE_W-1:0]) & class_mask(size_class));
 
@@ -285,7 +337,7 @@ module bic_host_axi_wr
       .o_rdata(ram_rdata),
       .i_we   (store),
       .i_waddr(store_slot),
-      .i_wdata({i_host_wstrb, i_host_wdata}),
+      .i_wdata({w_beat.strb, w_beat.data}),
       .i_wmask('1)
   );
 
@@ -485,7 +537,7 @@ module bic_host_axi_wr
       head_owns_r && !beat_take)
   else $error("bic_host_axi_wr: deferred write lost its head");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_host_wlast == head_last)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> w_beat.last == head_last)
   else $error("bic_host_axi_wr: WLAST does not match AWLEN");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wgrant_valid |->
@@ -500,6 +552,10 @@ module bic_host_axi_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |->
       busy[i_cpl_tag] && !granted_r[i_cpl_tag] && !done_r[i_cpl_tag])
   else $error("bic_host_axi_wr: completion of a tag not waiting for one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_wready |-> head_valid &&
+      !w_hold_valid_r)
+  else $error("bic_host_axi_wr: W ready without a write to take it");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(aw_count) <= AW_DEPTH)
   else $error("bic_host_axi_wr: queue count beyond depth");
