@@ -122,7 +122,6 @@ module bic_host_axi
   logic                   ar_held_young_r;
   logic                   ar_after_write;
   logic                   wr_last_waiting;
-  logic      [PAGE_W-1:0] wr_last_page;
   logic      [OPEN_W-1:0] open_reads_r;
   logic      [OPEN_W-1:0] open_reads_nxt;
   cfg_t                   rd_cfg;
@@ -156,10 +155,9 @@ module bic_host_axi
   assign ar             = ar_held_r ? ar_held_data_r : ar_in;
   assign ar_held_nxt    = ar_valid && (!rd_arready || ar_after_write);
 
-  // A read that arrives while the last W beat of a write to its page waits is younger than the
-  // write. It is held until that beat is taken, and the write is then not deferred for it.
-  assign ar_after_write = wr_last_waiting && (wr_last_page == ar.addr[HOST_ADDR_W-1:PAGE_OFS_W]) &&
-      (!ar_held_r || ar_held_young_r);
+  // A read taken while the last W beat of a write waits is younger than that write. It is
+  // held until the beat is taken, and the write is then not deferred for it.
+  assign ar_after_write = wr_last_waiting && (!ar_held_r || ar_held_young_r);
 
   always_comb begin
     rd_cfg = i_cfg;
@@ -221,7 +219,6 @@ module bic_host_axi
       .i_hold_page       (ar_held_data_r.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
       .o_defer_next      (wr_defer_next),
       .o_last_waiting    (wr_last_waiting),
-      .o_last_page       (wr_last_page),
       .i_host_awvalid    (i_host_awvalid),
       .o_host_awready    (o_host_awready),
       .i_host_awid       (i_host_awid),
