@@ -175,8 +175,8 @@ acceptance and a write buffer of 128 beats. A read tag and its buffer space are 
 when the last beat of the response has entered the R output queue, and a write tag when
 its B has entered the B output register, so while RREADY or BREADY is held low up to four
 more requests of each direction can be accepted than the tags alone would allow. A write
-burst longer than the free write buffer space waits with WREADY low until space is
-released. Rejected requests use a tag but no buffer space.
+burst longer than the free write buffer space takes at most one beat and then waits with
+WREADY low until space is released. Rejected requests use a tag but no buffer space.
 
 ``o_host_arready`` does not depend on the request presented with it, so one read can be
 accepted on AR while the read buffer has no room for it. That read waits inside the

@@ -169,9 +169,19 @@ against the 64 tags and the four reads released early. The held read may be wait
 read buffer space, which only R progress frees, so it does not stop W. A write to another
 page is accepted as usual. The last beat of a write to the same page is taken and the
 write is deferred until the read has gone in, and AR stays low while a write is deferred,
-so acceptance order is the order of the handshakes. WREADY and AWREADY are decoded from
-registered state only. The write data path toward the memory port (grant queue, first-beat
-prefetch and output queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2
+so acceptance order is the order of the handshakes.
+
+AWREADY is the ready register of the AW queue. WREADY is a register as well, set for the
+next cycle when an AW will be at the queue head, no write is deferred and the W hold
+register is empty. A beat that the head can take goes past the hold register, so a write is
+accepted in the cycle of its last W handshake and the hot-hit latency is unchanged. A beat
+that the head cannot take at once, for lack of a buffer block, a write tag or intake room,
+is kept in the hold register and WREADY falls. While a last beat waits there, a read taken
+on AR goes to the held register and stays there until that beat is taken, and the write is
+not deferred for it, so the read is placed after the write.
+
+The write data path toward the memory port (grant queue, first-beat prefetch and output
+queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2
 write to the stream (``o_next_write_valid``, ``o_next_write_tag``). A beat held for
 another write is replaced by that write's beat, and a grant for the replaced write in the
 same cycle takes its beat at once or else streams the burst from its first beat. A held beat
