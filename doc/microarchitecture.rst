@@ -176,9 +176,10 @@ next cycle when an AW will be at the queue head, no write is deferred and the W 
 register is empty. A beat that the head can take goes past the hold register, so a write is
 accepted in the cycle of its last W handshake and the hot-hit latency is unchanged. A beat
 that the head cannot take at once, for lack of a buffer block, a write tag or intake room,
-is kept in the hold register and WREADY falls. While a last beat waits there, a read taken
-on AR goes to the held register and stays there until that beat is taken, and the write is
-not deferred for it, so the read is placed after the write.
+is kept in the hold register with the value of ``CTRL.ENABLE`` at its handshake, and WREADY
+falls. While a last beat waits there, a read taken on AR goes to the held register and
+stays there until that beat is taken, and the write is not deferred for it, so the read is
+placed after the write.
 
 The write data path toward the memory port (grant queue, first-beat prefetch and output
 queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2

@@ -69,6 +69,7 @@ module bic_host_axi_wr
   } aw_t;
 
   typedef struct packed {
+    logic              enable;
     logic              last;
     logic [STRB_W-1:0] strb;
     logic [DATA_W-1:0] data;
@@ -203,10 +204,10 @@ module bic_host_axi_wr
   );
 
   // the checks use the head, so enable and fatal apply at acceptance; a deferred write was
-  // judged enabled at its last beat
+  // judged enabled at its last beat, and a held beat keeps ENABLE as sampled at its handshake
   always_comb begin
     check_cfg = i_cfg;
-    check_cfg.enable = i_cfg.enable || defer_r;
+    check_cfg.enable = w_beat.enable || defer_r;
   end
 
   bic_host_axi_check #(
@@ -251,6 +252,7 @@ module bic_host_axi_wr
   // A beat the head cannot take at once waits in the hold register, and a beat it can take
   // bypasses it, so a write is normally accepted in the cycle of its last W handshake. A last
   // beat that waits is reported, so that a later read is held back until it is taken.
+  assign w_in.enable = i_cfg.enable;
   assign w_in.last = i_host_wlast;
   assign w_in.strb = i_host_wstrb;
   assign w_in.data = i_host_wdata;
