@@ -121,7 +121,7 @@ from Debian's `rumur`.
 | hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
 | single-beat hot writes queued back to back, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
-| random 64 B hot reads and writes, 4,096 pages | reported | 49.4% | `make test` (perf_hot_large) |
+| random 64 B hot reads and writes, 4,096 pages | reported | 49.3% | `make test` (perf_hot_large) |
 | the same with a write parked on a slow zero-page fill | at least 90% | 99.97% | `make test` (parked_throughput) |
 | cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
 | the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
@@ -133,7 +133,7 @@ from Debian's `rumur`.
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +131.3 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | cells, flops, area of `bic_top` | reported | 1,021,073 cells, 123,640 flops, 140 macros, 163,771 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
-| planted faults | killed, at most two waived | 36 rows: 33 killed, 2 waived, 1 survives | `make mutants` |
+| planted faults | killed, at most two waived | 35 rows: 34 killed, 1 waived | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 95.4% (91.2% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 97.0% (93.7% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
@@ -162,37 +162,49 @@ and 11 GB of memory, most of both to compile the netlist.
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
 rate counts every cycle from the last input beat of a block to its last output line.
 
-The planted faults were run with `make mutants` on the tree of this landing before its
-last change to the metadata cache, and rows M01, M02, M03 and M05 of that cache were run
-again alone afterwards (`scripts/mutants.sh one`).
+The planted faults were run with `make mutants` on the tree of this landing. Rows leave
+the table only when their line is gone. Rows M11 to M15 left after the lines of the
+migration engine they were drawn on had been rewritten, and row M23 when the grant order
+queue of the host write stream was removed. That queue only gave a hint for the first beat
+of the next write, and the hint never decided whether a write met 6 cycles, so its removal
+left every latency figure unchanged (`write_queue_latency`, `perf_write_queue`,
+`perf_latency`).
 
 ## Known issues
 
-- `demote_watermarks` seed 1 hung on the tree before the metadata cache changes of this
-  landing: a one-line write to a cold page in a 3 KB extent got no B and no memory request
-  for the page was issued. It has passed on seeds 1 to 5 since, but the cause was not
-  traced. A leaked policy pin (review finding P6, now fixed) gives the same symptom.
+- `parked_migration_throughput` fails and is listed in `dv/tests/known_issues.txt`. With a
+  host write parked on a policy promotion whose frame writes are delayed 4,000 cycles, the
+  write waits 8,771 cycles while hot traffic never stalls more than 330 cycles, so intake
+  does not stop. The hot rate beside 24 open cold reads is 39.2%, below the test's own floor
+  of 50% (not a figure of the requirements), and no baseline without the parked write was
+  measured. In the demotion phase no demotion wrote an extent within 100,000 cycles. Neither
+  cause is traced.
+- `demote_watermarks` seed 1 hung once on an earlier tree (a write to a cold page got no B).
+  It has passed on seeds 1 to 7 since, but the cause was never traced.
 - The decompressor produces 12.4 bytes per cycle on a block of bare 4-byte matches against
   16, because two matches in one window often need the same history bank of both read
   ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
   block. The cold read target is met on both (`cold_latency_match4`, 138 cycles).
-- Writes to cold pages among a steady stream of cold reads take up to about 5,200 cycles
+- Writes to cold pages among a steady stream of cold reads take up to 5,239 cycles
   (printed by `cold_promote_starve`), because each promotion block waits behind the host
   jobs already queued in the decompressor. The specification sets no bound.
-- Planted faults M27 and M36 are waived with their reasons in `dv/mutants/waived.txt`.
-- Timing has been checked only before placement. The decompressor's window planner has
-  +131.3 ps of setup slack in the whole block, which leaves little margin for wires, and
-  the layout (`make pnr`) has not been run. `make gl` ran on the netlist of an earlier
-  tree. Holding the run queue heads in flops was tried and gave
-  -46.3 ps in the decompressor alone, because the late pop then steers the head
-  multiplexer, so it was taken back. The synthesized netlist has not run a top-level test.
-- The block is far past the 40,000 cells at which layout goes unit by unit. The
-  decompressor is the largest unit (352,071 cells), because its two 1 KB history contexts
-  sit in flops once for each of its two read ports. The hazard table of the host port
-  (128 entries compared with every request), the valid, dirty and pin bits of every
-  metadata cache entry and the 256 entries of the policy unit's candidate table also stay
-  in flops. The allocator pools and the hazard table were reduced in this landing
-  (`make size`, figures in `doc/microarchitecture.rst`), but nothing was moved into RAM.
+- Planted fault M36 is waived with its reason in `dv/mutants/waived.txt`. M27 is killed by
+  the memory arbiter's unit testbench only. The top-level test `mig_rotation` never had a
+  burst meet a read of another migration source while it waited, so the rotation rule is
+  not under stress at the top level.
+- `err_storm_ids` checks every logged ID against the model, but nothing shows that its
+  storm makes an error record wait in the backlog while its tag is reused, which is the
+  case the test was written for.
+- While the last W beat of a write waits in the W hold register for a tag, a buffer block
+  or intake room, every read taken on AR waits as well, not only reads of the same page.
+  Its cost under mixed traffic was not measured.
+- Timing has been checked only before placement. The hold check, the fast corner and the
+  layout (`make pnr`) have not been run. The synthesized netlist has not run a top-level
+  test.
+- The block is far past the 40,000 cells at which layout goes unit by unit. The hazard
+  table's compared fields, the valid, dirty and pin bits of every metadata cache entry, the
+  decompressor's run queues and the policy unit's candidate table stay in flops, for the
+  reasons given in `doc/microarchitecture.rst`.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
   unbounded allocator proof did not close in 23 minutes.
 - The metadata cache has no proof of forward progress when three ways of a set are pinned
@@ -202,7 +214,5 @@ again alone afterwards (`scripts/mutants.sh one`).
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- Planted fault M23 (the write stream's grant order queue) survives. Since the pipeline
-  names its stage 2 write to the write stream, the order queue only chooses a beat that is
-  replaced before any grant needs it, so the fault looks equivalent. No eqy or mcy proof
-  was run, and two rows are already waived.
+- `stress_mixed` prints statistics counter 14 (allocation refusals) but does not check it
+  against the model.
