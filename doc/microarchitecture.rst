@@ -466,9 +466,8 @@ instance name it carries, below ``bic_top`` or below ``bic_tier``. The combinati
 of the host port, decompressor, compressor and copy unit wrappers are flattened into
 ``bic_top`` and lose their names, so the top-level row holds them along with the glue of
 ``bic_top``. ``make size`` gives a similar split in generic gates, without technology
-mapping. The run was made on the tree
-of this design before its last change to the written flag of the metadata cache, which
-adds no flops, and before the tiering units were placed in ``bic_tier``.
+mapping. The run was made on the tree of this design before the W hold register of the
+host port was added. The block's area is 138,036 um2.
 
 .. list-table::
    :header-rows: 1
@@ -481,78 +480,79 @@ adds no flops, and before the tiering units were placed in ``bic_tier``.
      - Setup slack (ps)
    * - host port
      - ``bic_host_port``
-     - 222,319
-     - 26,327
-     - 28
-     - 817.4
+     - 178,941
+     - 25,890
+     - 30
+     - 946.4
    * - metadata cache
      - ``bic_meta_cache``
-     - 107,893
-     - 15,503
+     - 107,433
+     - 15,494
      - 28
-     - 1,595.7
+     - 1,656.7
    * - space allocator
      - ``bic_alloc``
-     - 65,730
+     - 65,323
      - 7,071
      - 0
-     - 1,472.5
+     - 1,479.9
    * - memory port
      - ``bic_mem_port``
-     - 41,846
+     - 40,532
      - 6,342
      - 0
-     - 1,204.9
+     - 1,142.8
    * - register block
      - ``bic_csr``
-     - 21,808
-     - 2,706
+     - 22,324
+     - 2,704
      - 0
-     - 1,297.9
+     - 1,105.6
    * - migration engine
      - ``bic_migrate``
-     - 28,202
+     - 28,163
      - 2,171
      - 0
-     - 960.4
+     - 872.9
    * - copy unit
      - ``bic_mig_copy``
-     - 2,143
+     - 2,220
      - 454
      - 12
-     - 1,678.8
+     - 1,584.6
    * - policy unit
      - ``bic_policy``
-     - 82,318
+     - 82,069
      - 11,506
      - 0
-     - 1,648.0
+     - 1,650.2
    * - LZ4 decompressor
      - ``bic_lz4_dec``
-     - 352,071
-     - 45,552
-     - 20
-     - 131.3
+     - 170,935
+     - 12,592
+     - 52
+     - -45.9
    * - LZ4 compressor
      - ``bic_lz4_enc``
-     - 94,896
-     - 6,008
+     - 95,869
+     - 6,010
      - 52
-     - 1,708.4
+     - 1,706.0
    * - top-level logic
      - ``bic_top``
-     - 1,847
+     - 1,826
      - 0
      - 0
-     - 1,488.4
+     - 1,485.0
    * - whole block
      - ``bic_top``
-     - 1,021,073
-     - 123,640
-     - 140
-     - 131.3
+     - 795,635
+     - 90,234
+     - 174
+     - -45.9
 
-The block uses 140 macros, all for RAM wrappers over 4,096 bits.
+The block uses 174 macros. The decompressor's history banks are on macros although each
+holds only 1,024 bits, and every other array on a macro is over 4,096 bits.
 
 .. list-table::
    :header-rows: 1
@@ -566,6 +566,9 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
    * - host cold read queue and records
      - ``fakeregfile_64x64``
      - 11
+   * - hazard table request field copies
+     - ``fakeregfile_128x64``
+     - 2
    * - metadata cache entries
      - ``fakeram_256x128``
      - 8
@@ -581,6 +584,9 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
    * - decompressor promotion input buffer
      - ``fakeregfile_32x46``
      - 12
+   * - decompressor history banks
+     - ``fakeregfile_32x46``
+     - 32
    * - compressor block buffer
      - ``fakeregfile_32x46``
      - 36
@@ -594,21 +600,21 @@ The block uses 140 macros, all for RAM wrappers over 4,096 bits.
      - ``fakeregfile_32x46``
      - 12
 
-In the tree of the table the decompressor is the largest unit, because its two 1 KB
-history contexts sit in flops, once for each of the two read ports, as 32 banks of 1,024
-bits (179,104 cells and 33,024 flops). Its two run queues add 74,549 cells and the
-executor 47,121 (figures of the earlier run). The worst path of the block starts at the
-read pointer of one context's block information queue and ends at the one-hot read
-position of the same context's run queue. The history banks have since moved into 32
-``fakeregfile_32x46`` macros (see the LZ4 decompressor section). The stock flow was
-started on the decompressor alone before and after that change, with a copy of the
-synthesis configuration naming ``bic_lz4_dec`` and ``rtl/lz4dec.f``, but neither run
-finished its technology mapping in the time available, so no ASAP7 cell count or slack
-of the new tree is given. The figures below are generic gates and flop bits from Yosys
-(``read_slang`` of ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black
-boxes, then ``proc``, ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``),
-without technology mapping. Yosys merges the two port copies of the flop history, because
-both are written alike, so the flop bits fall by about 16,000 here rather than 33,000.
+The decompressor's two 1 KB history contexts were in flops, once for each of its two read
+ports, as 32 banks of 1,024 bits (179,104 cells and 33,024 flops in the previous run of
+``make synth SYNTH_HIERARCHICAL=1``, where the decompressor had 352,071 cells, 45,552 flops
+and 20 macros). They are now in 32 ``fakeregfile_32x46`` macros (see the LZ4 decompressor
+section), which took the decompressor to 170,935 cells and 12,592 flops and the block
+from 1,021,073 cells to 795,635. The worst path of the block starts at the read position
+of one context's run queue, runs through the window planner and ends at the entry count
+of the other context's run queue, and misses by 45.9 ps. The worst path of the previous
+run had +131.3 ps and ran from the read pointer of a context's block information queue to
+the read position of its run queue.
+Before the change Yosys generic synthesis of the decompressor alone (``read_slang`` of
+``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black boxes, then ``proc``,
+``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
+Yosys merges the two port copies of the flop history, because both are written alike, so
+the flop bits fall by about 16,000 here rather than 33,000.
 
 .. list-table::
    :header-rows: 1
@@ -670,8 +676,7 @@ in the same cycle as before. The error log chooses its record first and reads th
 copy at the record's tag. The address is taken from the copy as the record leaves, which
 is the cycle in which the record left before. Neither copy can be overwritten before it is
 read, because a ready entry is never loaded and intake stops while the log's backlog holds
-a record. The two macros were added after the block synthesis above and are not counted
-in it.
+a record.
 
 ``make size`` was run on the tree before and after the copies were added. A separate
 run of the same passes, made outside ``make size``, read ``bic_host_port`` alone (with

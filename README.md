@@ -130,8 +130,8 @@ from Debian's `rumur`.
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | +131.3 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| cells, flops, area of `bic_top` | reported | 1,021,073 cells, 123,640 flops, 140 macros, 163,771 um2 | `make synth SYNTH_HIERARCHICAL=1` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | -45.9 ps (missed) | `make synth SYNTH_HIERARCHICAL=1` |
+| cells, flops, area of `bic_top` | reported | 795,635 cells, 90,234 flops, 174 macros, 138,036 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
 | planted faults | killed, at most two waived | 35 rows: 34 killed, 1 waived | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 95.4% (91.2% to 100% per folder) | `make coverage` |
@@ -141,14 +141,15 @@ from Debian's `rumur`.
 
 The synthesis figures come from `make synth SYNTH_HIERARCHICAL=1` on the whole block, in
 the stock OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk` and
-`syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro. Setup was timed
-at the slow corner before placement, on data pins only, because the reset has no buffer
-tree until placement. No input reaches an output combinationally. The worst path runs
-in the decompressor, from the read pointer of one context's block information queue to
-the read position of the same context's run queue. Every other unit has at least 817 ps of slack. The hold
-check, the fast corner and the layout were not run. The run was made on the tree of this
-landing before its last change to the written flag of the metadata cache, which adds no
-flops.
+`syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro, and so are the
+decompressor's history banks. Setup was timed at the slow corner before placement, on data
+pins only, because the reset has no buffer tree until placement. No input reaches an
+output combinationally. The worst path runs in the decompressor, from the read position of
+one context's run queue through the window planner to the entry count of the other
+context's run queue, and misses by 45.9 ps (13 endpoints fail, 153 ps in total). Every
+other unit has at least 872 ps of slack. The hold check, the fast corner and the layout
+were not run. The run was made on the tree of this landing before the W hold register of
+the host port was added.
 
 `make gl` compiles the netlist of an earlier run (1,089,212 cells and +2.4 ps, before the
 run queues of the decompressor held their read position one-hot) with the ASAP7 cell models and the macro models
@@ -198,6 +199,11 @@ left every latency figure unchanged (`write_queue_latency`, `perf_write_queue`,
 - While the last W beat of a write waits in the W hold register for a tag, a buffer block
   or intake room, every read taken on AR waits as well, not only reads of the same page.
   Its cost under mixed traffic was not measured.
+- Setup at 320 MHz misses by 45.9 ps before placement (13 endpoints, 153 ps in total), on a
+  path of the decompressor from one context's run queue read position through the window
+  planner to the other context's run queue count. The same planner logic had +131.3 ps in
+  the previous run, whose worst path ended at the read position, and holding the run queue
+  heads in flops gave -46.3 ps. The path has not been cut in the RTL yet.
 - Timing has been checked only before placement. The hold check, the fast corner and the
   layout (`make pnr`) have not been run. The synthesized netlist has not run a top-level
   test.
