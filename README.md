@@ -151,14 +151,13 @@ other unit has at least 872 ps of slack. The hold check, the fast corner and the
 were not run. The run was made on the tree of this landing before the W hold register of
 the host port was added.
 
-`make gl` compiles the netlist of an earlier run (1,089,212 cells and +2.4 ps, before the
-run queues of the decompressor held their read position one-hot) with the ASAP7 cell models and the macro models
+`make gl` compiles the netlist of that run with the ASAP7 cell models and the macro models
 in `dv/macros` in Icarus Verilog 13. It starts from unknown state, holds reset for 16
-cycles, reads the `ID` register in the first cycle after reset and runs 64 more cycles
+cycles, reads the `ID` register in the first cycle after reset and runs 66 more cycles
 with the ports idle. Every READY, VALID, `o_host_rlast`, `o_mem_wlast`, `o_irq` and the
 APB `pready` and `pslverr` must be known from the first reset edge on, and every READY,
-VALID, `o_irq` and `pready` must be low during reset. It passed, taking about 4 minutes
-and 11 GB of memory, most of both to compile the netlist.
+VALID, `o_irq` and `pready` must be low during reset. It passed in 3 minutes 40 seconds,
+most of it to compile the netlist.
 
 The cold read latency counts from the AR handshake to the first R beat. The decompressor
 rate counts every cycle from the last input beat of a block to its last output line.
