@@ -782,14 +782,13 @@ several parameter sets is counted once per set.
 
 The target fails when a test fails or writes no data, when a figure cannot be read or has
 no points, and when a figure misses 90% without a ``coverage`` line in
-``dv/tests/known_issues.txt``. The unit testbenches are not counted, and the units that
-are not yet in ``bic_top`` (the LZ4 units and the policy unit) are not measured.
+``dv/tests/known_issues.txt``. The unit testbenches are not counted.
 
 Code between ```ifndef SYNTHESIS`` and its ```endif`` is left out, because it is built
-only for simulation to check the design (79 points). Every other exclusion is a range of
+only for simulation to check the design. Every other exclusion is a range of
 lines in ``dv/coverage/exclusions.txt`` with its reason beside it.
 
-The figures below were measured with ``make coverage`` over the 103 runs of the top-level
+The figures below were measured with ``make coverage`` over the 146 runs of the top-level
 test list, with every test that is not a listed known issue passing.
 
 .. list-table::
@@ -799,20 +798,20 @@ test list, with every test that is not a listed known issue passing.
      - Lines
      - Branches
    * - ``rtl/alloc``
-     - 94.5% (104 of 110)
-     - 90.4% (235 of 260)
+     - 98.4% (120 of 122)
+     - 95.3% (225 of 236)
    * - ``rtl/common``
      - 100.0% (88 of 88)
      - 100.0% (298 of 298)
    * - ``rtl/csr``
-     - 96.0% (120 of 125)
-     - 93.5% (116 of 124)
+     - 97.6% (122 of 125)
+     - 96.0% (119 of 124)
    * - ``rtl/host``
-     - 98.8% (325 of 329)
-     - 98.4% (421 of 428)
+     - 98.8% (329 of 333)
+     - 98.6% (428 of 434)
    * - ``rtl/lz4dec``
-     - 82.6% (100 of 121)
-     - 95.7% (157 of 164)
+     - 93.5% (115 of 123)
+     - 98.2% (163 of 166)
    * - ``rtl/lz4enc``
      - 99.3% (151 of 152)
      - 99.5% (207 of 208)
@@ -820,17 +819,17 @@ test list, with every test that is not a listed known issue passing.
      - 100.0% (37 of 37)
      - 99.1% (105 of 106)
    * - ``rtl/meta``
-     - 95.5% (107 of 112)
-     - 98.4% (126 of 128)
+     - 95.9% (117 of 122)
+     - 99.3% (139 of 140)
    * - ``rtl/migrate``
-     - 82.9% (592 of 714)
-     - 86.2% (695 of 806)
+     - 91.7% (664 of 724)
+     - 94.2% (699 of 742)
    * - ``rtl/policy``
      - 100.0% (87 of 87)
      - 100.0% (84 of 84)
    * - total
-     - 91.3% (1,711 of 1,875)
-     - 93.8% (2,444 of 2,606)
+     - 95.7% (1,830 of 1,913)
+     - 97.2% (2,467 of 2,538)
 
 The points missed in ``rtl/migrate`` and ``rtl/lz4dec`` have not yet been sorted by cause.
 The unit testbenches are not counted.

@@ -134,8 +134,8 @@ from Debian's `rumur`.
 | cells, flops, area of `bic_top` | reported | 795,635 cells, 90,234 flops, 174 macros, 138,036 um2 | `make synth SYNTH_HIERARCHICAL=1` |
 | control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
 | planted faults | killed, at most two waived | 35 rows: 34 killed, 1 waived | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 95.4% (91.2% to 100% per folder) | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 97.0% (93.7% to 100% per folder) | `make coverage` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 95.7% (91.7% to 100% per folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 97.2% (94.2% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
 
@@ -174,7 +174,7 @@ left every latency figure unchanged (`write_queue_latency`, `perf_write_queue`,
 
 - `parked_migration_throughput` fails and is listed in `dv/tests/known_issues.txt`. With a
   host write parked on a policy promotion whose frame writes are delayed 4,000 cycles, the
-  write waits 8,771 cycles while hot traffic never stalls more than 330 cycles, so intake
+  write waits 8,772 cycles while hot traffic never stalls more than 330 cycles, so intake
   does not stop. The hot rate beside 24 open cold reads is 39.2%, below the test's own floor
   of 50% (not a figure of the requirements), and no baseline without the parked write was
   measured. In the demotion phase no demotion wrote an extent within 100,000 cycles. Neither
