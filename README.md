@@ -122,7 +122,7 @@ from Debian's `rumur`.
 | single-beat hot writes queued back to back, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.3% | `make test` (perf_hot_large) |
-| the same with a write parked on a slow zero-page fill | at least 90% | 99.97% | `make test` (parked_throughput) |
+| the same with a write parked on a slow zero-page fill | at least 90% | 100.00% | `make test` (parked_throughput) |
 | cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
 | the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
 | the same, block of 113 short sequences, and block of bare 4-byte matches | at most 160 cycles | 130, 138 | `make test` (cold_latency, cold_latency_match4) |
