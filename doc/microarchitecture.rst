@@ -679,8 +679,8 @@ read, because a ready entry is never loaded and intake stops while the log's bac
 a record.
 
 ``make size`` was run on the tree before and after the copies were added. A separate
-run of the same passes, made outside ``make size``, read ``bic_host_port`` alone (with
-``COLD_WRITE_PROMOTE`` set as in ``bic_top``) and kept its children as modules. The
+run of the same passes, made outside ``make size``, read ``bic_host_port`` alone and kept
+its children as modules. The
 figures are generic gates (every cell other than a macro) and flop bits.
 
 .. list-table::

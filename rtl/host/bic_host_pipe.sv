@@ -3,9 +3,7 @@ module bic_host_pipe
   import bic_host_pkg::*;
 #(
     parameter int ID_W = 8,
-    parameter int DISPATCH_DEPTH = 8,
-    // cold writes claim a write-triggered promotion once the promotion path exists
-    parameter bit COLD_WRITE_PROMOTE = 1'b0
+    parameter int DISPATCH_DEPTH = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -354,8 +352,7 @@ module bic_host_pipe
 
   // stage 3: decision, parking, claims and dispatch
   bic_host_pipe_decide #(
-      .DISPATCH_DEPTH    (DISPATCH_DEPTH),
-      .COLD_WRITE_PROMOTE(COLD_WRITE_PROMOTE)
+      .DISPATCH_DEPTH(DISPATCH_DEPTH)
   ) u_decide (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

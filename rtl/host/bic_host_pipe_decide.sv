@@ -3,7 +3,6 @@ module bic_host_pipe_decide
   import bic_host_pkg::*;
 #(
     parameter int DISPATCH_DEPTH = 8,
-    parameter bit COLD_WRITE_PROMOTE = 1'b0,
     localparam int FILL_W = $clog2(DISPATCH_DEPTH + 1)
 ) (
     input logic i_clk,
@@ -146,11 +145,7 @@ module bic_host_pipe_decide
                   end
                 end
                 TIER_HOT: decision = i_s3.write ? DECIDE_WRITE : DECIDE_READ;
-                TIER_COLD: begin
-                  if (COLD_WRITE_PROMOTE) begin
-                    decision = claim_allowed ? DECIDE_CLAIM : DECIDE_PARK_RETRY;
-                  end
-                end
+                TIER_COLD: decision = claim_allowed ? DECIDE_CLAIM : DECIDE_PARK_RETRY;
                 default:  ;
               endcase
             end

@@ -3,8 +3,7 @@ module bic_host_port
   import bic_lz4_dec_pkg::*;
 #(
   parameter int ID_W = 8,
-  parameter int DEC_CREDITS = 32,
-  parameter bit COLD_WRITE_PROMOTE = 1'b0
+  parameter int DEC_CREDITS = 32
 ) (
   input  logic                         i_clk,
   input  logic                         i_rst_n,
@@ -225,8 +224,7 @@ module bic_host_port
 
   // request pipeline and hazard table
   bic_host_pipe #(
-    .ID_W              (ID_W),
-    .COLD_WRITE_PROMOTE(COLD_WRITE_PROMOTE)
+    .ID_W(ID_W)
   ) u_pipe (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),

@@ -193,9 +193,8 @@ module bic_top
 
   // host port and ordering
   bic_host_port #(
-    .ID_W              (ID_W),
-    .DEC_CREDITS       (DEC_HOST_CREDITS),
-    .COLD_WRITE_PROMOTE(1'b1)
+    .ID_W       (ID_W),
+    .DEC_CREDITS(DEC_HOST_CREDITS)
   ) u_host_port (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),

@@ -290,6 +290,7 @@ module bic_hazard_tb;
   int slot_frame[SLOTS];
   int slot_timer[SLOTS];
   bit slot_host[SLOTS];
+  bit slot_promote[SLOTS];
   int slot_visible[SLOTS];
   int slot_early_writes[SLOTS][$];
   bit slot_drain[SLOTS];
@@ -661,8 +662,8 @@ module bic_hazard_tb;
       if (slot_state[s] == SLOT_RELEASE) begin
         mg_release_valid = 1'b1;
         mg_release_slot = SLOT_W'(s);
-        mg_release_ok = !(slot_host[s] && abort_fills);
-        mg_release_cause = mg_release_ok ? ERR_NONE : ERR_MIG_MEM;
+        mg_release_ok = !(slot_host[s] && (abort_fills || page_corrupt[slot_page[s]]));
+        mg_release_cause = mg_release_ok ? ERR_NONE : abort_fills ? ERR_MIG_MEM : ERR_STREAM;
         break;
       end
     end
@@ -712,7 +713,7 @@ module bic_hazard_tb;
       r_counted[a] = 0;
       r_expect_err[a] = cfg.fatal ||
           (page_kind.exists(r_page[a]) &&
-           ((page_kind[r_page[a]] == KIND_COLD && (r_write[a] || page_corrupt[r_page[a]])) ||
+           ((page_kind[r_page[a]] == KIND_COLD && page_corrupt[r_page[a]]) ||
             page_kind[r_page[a]] == KIND_BAD));
       for (int l = r_lo[a]; l <= r_hi[a]; l++) begin
         if (r_write[a]) begin
@@ -825,7 +826,7 @@ module bic_hazard_tb;
       fail($sformatf("memory request %0d at the wrong address", op.acc));
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_state[s] != SLOT_FREE && slot_host[s] && slot_page[s] == r_page[op.acc]) begin
-        fail("memory request for a page under zero-page fill");
+        fail("memory request for a page under a host migration");
       end
     end
     r_mem_out[op.acc] = 1'b1;
@@ -877,7 +878,8 @@ module bic_hazard_tb;
       claim_page_count[p]++;
       if (!mg_host_slot_ok || s != int'(mg_host_slot)) fail("claim of a slot not offered");
       if (!mc_s3_pin) fail("claim without a stage 3 pin");
-      if (mg_claim_kind != MIG_KIND_ZFILL) fail("claim of the wrong kind");
+      if (mg_claim_kind != (page_kind[p] == KIND_COLD ? MIG_KIND_WPROMO : MIG_KIND_ZFILL))
+        fail("claim of the wrong kind");
       if (int'(mg_claim_block) != r_lo[tag_req[u_dut.s3_r.tag]] / 16) fail("claim of the wrong block");
       for (int t = 0; t < SLOTS; t++) begin
         if (slot_state[t] != SLOT_FREE && slot_page[t] == p) fail("second slot for one page");
@@ -885,6 +887,7 @@ module bic_hazard_tb;
       slot_state[s] = SLOT_COPY;
       slot_page[s]  = p;
       slot_host[s]  = 1'b1;
+      slot_promote[s] = page_kind[p] == KIND_COLD;
       slot_frame[s] = frame_next;
       frame_next++;
       slot_timer[s]   = cyc + mig_delay + rand_range(0, mig_delay);
@@ -942,11 +945,13 @@ module bic_hazard_tb;
         end
         SLOT_COPY: begin
           if (slot_timer[s] <= cyc) begin
-            if (slot_host[s] && abort_fills) begin
+            if (slot_host[s] && (abort_fills || page_corrupt[slot_page[s]])) begin
               slot_state[s] = SLOT_RELEASE;
             end else begin
+              // a fill writes zeros and a promotion the decoded page
               if (slot_host[s]) begin
-                for (int l = 0; l < LINES; l++) dev_mem[longint'(slot_frame[s])*LINES+l] = 0;
+                for (int l = 0; l < LINES; l++)
+                  dev_mem[longint'(slot_frame[s])*LINES+l] = slot_promote[s] ? cold_init(slot_page[s], l) : 0;
               end
               slot_state[s] = SLOT_DRAIN;
               slot_drain[s] = 1'b1;
@@ -1136,7 +1141,8 @@ module bic_hazard_tb;
     add_req(1'b0, 21, 0, 0);
     run("cold", 2000, 1'b0);
     if (stat_count[STAT_RD_COLD] != 1 || stat_count[STAT_WR_COLD] != 1) fail("cold statistics");
-    if (!err_count.exists(ERR_META) || err_count[ERR_META] != 2) fail("metadata errors not logged");
+    if (!err_count.exists(ERR_META) || err_count[ERR_META] != 1) fail("metadata errors not logged");
+    if (claims != 1) fail("cold write did not claim a promotion");
     finish_test("cold");
 
     reset_env();
@@ -1150,7 +1156,8 @@ module bic_hazard_tb;
     finish_test("fatal");
   endtask
 
-  // cold reads of good and corrupt pages mixed with writes, which wait for the reads
+  // cold reads of good and corrupt pages mixed with writes, which promote the good page and
+  // fail on the corrupt one
   task automatic test_cold_reads();
     reset_env();
     mem_lat_min = 2;
@@ -1181,8 +1188,7 @@ module bic_hazard_tb;
       string key;
       err_cause_e cause;
       cause = ERR_NONE;
-      if (page_kind[r_page[a]] == KIND_COLD && r_write[a]) cause = ERR_META;
-      else if (r_page[a] == 51) cause = ERR_STREAM;
+      if (r_page[a] == 51) cause = ERR_STREAM;
       if (cause != ERR_NONE) begin
         key = $sformatf("%s %0h %0d", cause.name(), (longint'(r_page[a]) * LINES + r_lo[a]) * 64,
                         r_id[a]);
