@@ -183,6 +183,10 @@ accepted on AR while the read buffer has no room for it. That read waits inside 
 block, AR stays low until it has its buffer space, and it keeps its place in acceptance
 order. While it waits, the last W beat of a write to the same page is taken but that
 write is placed after the read, and AR stays low until the write is placed as well.
+In the same way, the last W beat of a write can be taken while the write still waits for a
+write tag or write buffer space. A read of the same page taken on AR in that time waits
+inside the block until the write is placed, and AR stays low meanwhile. Reads of other pages
+are not held back, except behind a write that is to be rejected.
 
 The low six bits of AxADDR are ignored, so the first beat of a burst covers its whole
 64-byte line, and a write changes exactly the bytes whose strobe is set. A write whose

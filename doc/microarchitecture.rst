@@ -177,9 +177,13 @@ register is empty. A beat that the head can take goes past the hold register, so
 accepted in the cycle of its last W handshake and the hot-hit latency is unchanged. A beat
 that the head cannot take at once, for lack of a buffer block, a write tag or intake room,
 is kept in the hold register with the value of ``CTRL.ENABLE`` at its handshake, and WREADY
-falls. While a last beat waits there, a read taken on AR goes to the held register and
-stays there until that beat is taken, and the write is not deferred for it, so the read is
-placed after the write.
+falls. A read taken on AR while a last beat waits there is younger than that write, and the
+write is not deferred for it. When the read is to the same page, it goes to the held
+register and stays there until the beat is taken, so it is placed after the write. A read
+of another page goes into the read half at once, because the two can meet only through
+data of one page. The exception is a write that will be rejected, which holds back every
+later read, so that the error log keeps acceptance order. A write waits there for a write
+tag when BREADY is held low, and reads then keep their full rate (``perf_write_tags_full``).
 
 The write data path toward the memory port (grant queue, first-beat prefetch and output
 queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2

@@ -276,6 +276,7 @@ class bic_test;
       "perf_write_queue": perf_write_queue();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
       "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
+      "perf_write_tags_full": perf_write_tags_full();
       default: begin
         bit known;
         run_cold(name, known);
@@ -1720,6 +1721,47 @@ class bic_test;
     if (targeted) print_figure($sformatf("hot random 64 B, %0d pages (%s)", pages, label), 100.0 * rate, 90.0, 0, "%");
     else $display("MEASURE %-44s %8.2f %% (reported only)", $sformatf("hot random 64 B, %0d pages (%s)", pages, label),
                   100.0 * rate);
+    env.flush_and_check();
+  endtask
+
+  // Random single-beat hot reads and writes over 256 cached pages while BREADY is mostly low,
+  // so every write tag stays busy and the last W beat of each write waits for one. AR and W
+  // are kept fed separately, so the read rate shows how far reads are held behind writes.
+  task automatic perf_write_tags_full();
+    localparam int unsigned PAGES = 256;
+    localparam int unsigned WARM = 2000;
+    localparam int unsigned SPAN = 20000;
+    longint start_r;
+    longint start_w;
+    int unsigned full_cycles = 0;
+    layout.place(PAGES * 2, PAGES + 64);
+    env.start();
+    quiet_knobs();
+    materialize(0, PAGES, 128);
+    host.bready_percent = 5;
+    for (int unsigned i = 0; i < WARM + SPAN && !stop_requested; i++) begin
+      if (i == WARM) begin
+        start_r = host.r_beats;
+        start_w = host.w_beats;
+        host.measure_latency = 1;
+      end
+      if (i >= WARM && host.writes_accepted >= TAGS) full_cycles++;
+      if (host.ar_queue.size() < 4) host.submit(random_txn(0, PAGES, 0, 0, 64));
+      if (host.aw_queue.size() < 4) host.submit(random_txn(0, PAGES, 100, 0, 64));
+      @(posedge env.host_vif.clk);
+    end
+    host.measure_latency = 0;
+    $display("MEASURE %-44s %8.2f %% (reported only)", "cycles with every write tag busy",
+             100.0 * full_cycles / SPAN);
+    $display("MEASURE %-44s %8.2f %% (reported only)", "hot read beats, write tags exhausted",
+             100.0 * real'(host.r_beats - start_r) / SPAN);
+    $display("MEASURE %-44s %8.2f %% (reported only)", "hot write beats, write tags exhausted",
+             100.0 * real'(host.w_beats - start_w) / SPAN);
+    if (host.read_latency_count == 0) tb_error("no read latency samples");
+    else $display("MEASURE %-44s %8.2f cycles (reported only)", "hot read added latency, mean, tags exhausted",
+                  real'(host.read_latency_sum) / host.read_latency_count);
+    host.bready_percent = 100;
+    env.wait_host_idle();
     env.flush_and_check();
   endtask
 

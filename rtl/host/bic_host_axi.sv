@@ -121,7 +121,9 @@ module bic_host_axi
   logic                   ar_held_nxt;
   logic                   ar_held_young_r;
   logic                   ar_after_write;
+  logic                   ar_wait;
   logic                   wr_last_waiting;
+  logic                   wr_read_conflict;
   logic      [OPEN_W-1:0] open_reads_r;
   logic      [OPEN_W-1:0] open_reads_nxt;
   cfg_t                   rd_cfg;
@@ -153,11 +155,13 @@ module bic_host_axi
   assign ar_take        = i_host_arvalid && ar_ready_r;
   assign ar_valid       = ar_held_r || ar_take;
   assign ar             = ar_held_r ? ar_held_data_r : ar_in;
-  assign ar_held_nxt    = ar_valid && (!rd_arready || ar_after_write);
+  assign ar_held_nxt    = ar_valid && (!rd_arready || ar_wait);
 
-  // A read taken while the last W beat of a write waits is younger than that write. It is
-  // held until the beat is taken, and the write is then not deferred for it.
+  // A read taken while the last W beat of a write waits is younger than that write, and the
+  // write is not deferred for it. Only a read of the same page, or any read while the write
+  // is to be rejected, is held until the beat is taken. Other reads go in at once.
   assign ar_after_write = wr_last_waiting && (!ar_held_r || ar_held_young_r);
+  assign ar_wait        = ar_after_write && wr_read_conflict;
 
   always_comb begin
     rd_cfg = i_cfg;
@@ -217,8 +221,10 @@ module bic_host_axi
       .i_room            (room),
       .i_hold_valid      (ar_held_r && !ar_held_young_r),
       .i_hold_page       (ar_held_data_r.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
+      .i_read_page       (ar.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
       .o_defer_next      (wr_defer_next),
       .o_last_waiting    (wr_last_waiting),
+      .o_read_conflict   (wr_read_conflict),
       .i_host_awvalid    (i_host_awvalid),
       .o_host_awready    (o_host_awready),
       .i_host_awid       (i_host_awid),
@@ -267,7 +273,7 @@ module bic_host_axi
       .i_cfg         (rd_cfg),
       .i_live        (live_r),
       .i_room        (room),
-      .i_host_arvalid(ar_valid && !ar_after_write),
+      .i_host_arvalid(ar_valid && !ar_wait),
       .o_host_arready(rd_arready),
       .i_host_arid   (ar.id),
       .i_host_araddr (ar.addr),

@@ -11,8 +11,10 @@ module bic_host_axi_wr
     input  logic                        i_room,
     input  logic                        i_hold_valid,
     input  logic      [     PAGE_W-1:0] i_hold_page,
+    input  logic      [     PAGE_W-1:0] i_read_page,
     output logic                        o_defer_next,
     output logic                        o_last_waiting,
+    output logic                        o_read_conflict,
     input  logic                        i_host_awvalid,
     output logic                        o_host_awready,
     input  logic      [       ID_W-1:0] i_host_awid,
@@ -251,7 +253,8 @@ module bic_host_axi_wr
   // WREADY is a flop, raised only when an AW will be at the queue head and no write is deferred.
   // A beat the head cannot take at once waits in the hold register, and a beat it can take
   // bypasses it, so a write is normally accepted in the cycle of its last W handshake. A last
-  // beat that waits is reported, so that a later read is held back until it is taken.
+  // beat that waits is reported, so that a later read of its page is held back until it is
+  // taken. A write to be rejected holds back every later read, to keep the error log in order.
   assign w_in.enable = i_cfg.enable;
   assign w_in.last = i_host_wlast;
   assign w_in.strb = i_host_wstrb;
@@ -300,6 +303,7 @@ module bic_host_axi_wr
       (defer_r && !hold_conflict && tag_avail && i_room);
   assign o_defer_next = defer_start || (defer_r && !accept);
   assign o_last_waiting = head_last && (w_hold_valid_r || w_port_take) && !beat_take;
+  assign o_read_conflict = (i_read_page == page) || reject;
   assign base_cur = head_owns_r ? head_base_r : block_base;
   assign store_slot = base_cur | BUF_IDX_W'((start + beat_r[LINE_W-1:0]) & class_mask(size_class));
 
