@@ -154,8 +154,9 @@ handed out in aligned blocks of the next power of two at or above the beat count
 free bitmap whose lowest and highest free block of every size are registered each cycle.
 Blocks are freed out of order, so a parked request never blocks the others. Per-ID order
 is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. Both
-halves take their free tag, this chain and the round-robin choice of the next response from
-one ``bic_host_axi_order`` instance each. A
+halves take their free tag, this chain, the ID of each tag and the round-robin choice of the
+next response from one ``bic_host_axi_order`` instance each. The request checks, the buffer
+block allocator and the block type and masks are shared by the two halves as well. A
 hot read beat that arrives for the tag at the head of R goes straight from the memory
 port's broadcast register to the R output register. Rejected requests take a tag for
 ordering but no buffer space, and their beats are generated or discarded on the fly.

@@ -12,8 +12,8 @@ SEEDS ?= 1 2 3
 
 ALLOC_SRC := $(RTL)/pkg/bic_pkg.sv $(RTL)/common/bic_rr_arb.sv $(RTL)/alloc/bic_alloc_pool.sv \
 	$(RTL)/alloc/bic_alloc.sv bic_alloc_formal.sv bic_alloc_formal_tb.sv
-HOST_SRC := $(RTL)/pkg/bic_pkg.sv $(RTL)/common/bic_fifo.sv $(RTL)/common/bic_ram_1r1w.sv \
-	$(RTL)/host/bic_host_axi_prio.sv $(RTL)/host/bic_host_axi_alloc.sv \
+HOST_SRC := $(RTL)/pkg/bic_pkg.sv $(RTL)/host/bic_host_pkg.sv $(RTL)/common/bic_fifo.sv \
+	$(RTL)/common/bic_ram_1r1w.sv $(RTL)/host/bic_host_axi_prio.sv $(RTL)/host/bic_host_axi_alloc.sv \
 	$(RTL)/host/bic_host_axi_queue.sv $(RTL)/host/bic_host_axi_check.sv $(RTL)/host/bic_host_axi_order.sv \
 	$(RTL)/host/bic_host_axi_rd.sv $(RTL)/host/bic_host_axi_stream.sv \
 	$(RTL)/host/bic_host_axi_wr.sv $(RTL)/host/bic_host_axi.sv \

@@ -69,7 +69,6 @@ module bic_host_axi
     output logic         [      STATS-1:0] o_stat
 );
 
-  localparam int CLASS_W = $clog2(LINE_W + 1);
   localparam int INTAKE_DEPTH = 8;
   localparam int ERR_DEPTH = 4;
   // a read tag is freed once its last beat is in the R queue, so up to four more reads
@@ -211,8 +210,7 @@ module bic_host_axi
   assign o_id_of_tag = i_id_tag[TAG_W-1] ? wr_id_of_tag : rd_id_of_tag;
 
   bic_host_axi_wr #(
-      .ID_W   (ID_W),
-      .CLASS_W(CLASS_W)
+      .ID_W(ID_W)
   ) u_wr (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -265,8 +263,7 @@ module bic_host_axi
   );
 
   bic_host_axi_rd #(
-      .ID_W   (ID_W),
-      .CLASS_W(CLASS_W)
+      .ID_W(ID_W)
   ) u_rd (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

@@ -1,71 +1,60 @@
-module bic_host_axi_alloc #(
-    parameter int SLOTS   = 128,
-    parameter int CLASSES = 7,
-    parameter int CLASS_W = 3,
-    parameter int FREES   = 1
+module bic_host_axi_alloc
+  import bic_pkg::*;
+  import bic_host_pkg::*;
+#(
+    parameter int FREES = 1
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
-    input  logic [      CLASS_W-1:0]                    i_class,
+    input  logic [BLOCK_CLASS_W-1:0]                    i_class,
     output logic                                        o_ready,
-    output logic [$clog2(SLOTS)-1:0]                    o_base,
+    output logic [    BUF_IDX_W-1:0]                    o_base,
     input  logic                                        i_alloc,
     input  logic [        FREES-1:0]                    i_free_valid,
-    input  logic [        FREES-1:0][$clog2(SLOTS)-1:0] i_free_base,
-    input  logic [        FREES-1:0][      CLASS_W-1:0] i_free_class,
+    input  logic [        FREES-1:0][    BUF_IDX_W-1:0] i_free_base,
+    input  logic [        FREES-1:0][BLOCK_CLASS_W-1:0] i_free_class,
     output logic                                        o_empty
 );
 
-  localparam int INDEX_W = $clog2(SLOTS);
+  logic [BUF_BEATS-1:0] busy_r;
+  logic [BUF_BEATS-1:0] busy_nxt;
+  logic [BUF_BEATS-1:0] alloc_mask;
+  logic [BUF_BEATS-1:0] free_mask[FREES];
+  logic [BUF_BEATS-1:0] free_all;
+  logic [BUF_BEATS-1:0] block_free[BLOCK_CLASSES];
 
-  logic [SLOTS-1:0] busy_r;
-  logic [SLOTS-1:0] busy_nxt;
-  logic [SLOTS-1:0] alloc_mask;
-  logic [SLOTS-1:0] free_mask[FREES];
-  logic [SLOTS-1:0] free_all;
-  logic [SLOTS-1:0] block_free[CLASSES];
-
-  logic [CLASSES-1:0] low_found;
-  logic [CLASSES-1:0] high_found;
-  logic [INDEX_W-1:0] low_base[CLASSES];
-  logic [INDEX_W-1:0] high_base[CLASSES];
-  logic [CLASSES-1:0] low_valid_r;
-  logic [CLASSES-1:0] high_valid_r;
-  logic [INDEX_W-1:0] low_base_r[CLASSES];
-  logic [INDEX_W-1:0] high_base_r[CLASSES];
-  logic [CLASSES-1:0] low_ok;
-  logic [CLASSES-1:0] high_ok;
+  logic [BLOCK_CLASSES-1:0] low_found;
+  logic [BLOCK_CLASSES-1:0] high_found;
+  logic [BUF_IDX_W-1:0] low_base[BLOCK_CLASSES];
+  logic [BUF_IDX_W-1:0] high_base[BLOCK_CLASSES];
+  logic [BLOCK_CLASSES-1:0] low_valid_r;
+  logic [BLOCK_CLASSES-1:0] high_valid_r;
+  logic [BUF_IDX_W-1:0] low_base_r[BLOCK_CLASSES];
+  logic [BUF_IDX_W-1:0] high_base_r[BLOCK_CLASSES];
+  logic [BLOCK_CLASSES-1:0] low_ok;
+  logic [BLOCK_CLASSES-1:0] high_ok;
 
   logic last_valid_r;
-  logic [INDEX_W-1:0] last_base_r;
-  logic [CLASS_W-1:0] last_class_r;
-
-  function automatic logic [SLOTS-1:0] block_mask(input logic [INDEX_W-1:0] base,
-                                                  input logic [CLASS_W-1:0] size_class);
-    logic [INDEX_W-1:0] keep;
-    keep = ~((INDEX_W'(1) << size_class) - 1'b1);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      block_mask[slot] = (((INDEX_W'(slot) ^ base) & keep) == '0);
-    end
-  endfunction
+  logic [BUF_IDX_W-1:0] last_base_r;
+  logic [BLOCK_CLASS_W-1:0] last_class_r;
 
   // two aligned blocks overlap when they agree above the larger size
   function automatic logic overlap(
-      input logic [INDEX_W-1:0] base_a, input logic [CLASS_W-1:0] class_a,
-      input logic [INDEX_W-1:0] base_b, input logic [CLASS_W-1:0] class_b);
-    logic [CLASS_W-1:0] larger;
-    logic [INDEX_W-1:0] keep;
+      input logic [BUF_IDX_W-1:0] base_a, input logic [BLOCK_CLASS_W-1:0] class_a,
+      input logic [BUF_IDX_W-1:0] base_b, input logic [BLOCK_CLASS_W-1:0] class_b);
+    logic [BLOCK_CLASS_W-1:0] larger;
+    logic [BUF_IDX_W-1:0] keep;
     larger = (class_a > class_b) ? class_a : class_b;
-    keep   = ~((INDEX_W'(1) << larger) - 1'b1);
+    keep   = ~((BUF_IDX_W'(1) << larger) - 1'b1);
     return (((base_a ^ base_b) & keep) == '0);
   endfunction
 
   // free aligned blocks of every size
   always_comb begin
     block_free[0] = ~busy_r;
-    for (int size_class = 1; size_class < CLASSES; size_class++) begin
+    for (int size_class = 1; size_class < BLOCK_CLASSES; size_class++) begin
       block_free[size_class] = '0;
-      for (int block = 0; block < (SLOTS >> size_class); block++) begin
+      for (int block = 0; block < (BUF_BEATS >> size_class); block++) begin
         block_free[size_class][block] = block_free[size_class-1][2*block] &
                                         block_free[size_class-1][2*block+1];
       end
@@ -73,8 +62,8 @@ module bic_host_axi_alloc #(
   end
 
   // lowest and highest free block of every size
-  for (genvar size_class = 0; size_class < CLASSES; size_class++) begin : g_class
-    localparam int BLOCKS = SLOTS >> size_class;
+  for (genvar size_class = 0; size_class < BLOCK_CLASSES; size_class++) begin : g_class
+    localparam int BLOCKS = BUF_BEATS >> size_class;
     logic [$clog2(BLOCKS)-1:0] low_block;
     logic [$clog2(BLOCKS)-1:0] high_block;
 
@@ -96,27 +85,27 @@ module bic_host_axi_alloc #(
         .o_index(high_block)
     );
 
-    assign low_base[size_class]  = INDEX_W'(low_block) << size_class;
-    assign high_base[size_class] = INDEX_W'(high_block) << size_class;
+    assign low_base[size_class]  = BUF_IDX_W'(low_block) << size_class;
+    assign high_base[size_class] = BUF_IDX_W'(high_block) << size_class;
   end
 
   // the candidates are a cycle old, so drop one that the last grant took
   always_comb begin
-    for (int size_class = 0; size_class < CLASSES; size_class++) begin
+    for (int size_class = 0; size_class < BLOCK_CLASSES; size_class++) begin
       low_ok[size_class] = low_valid_r[size_class] &&
           !(last_valid_r &&
-            overlap(low_base_r[size_class], CLASS_W'(size_class), last_base_r, last_class_r));
+            overlap(low_base_r[size_class], BLOCK_CLASS_W'(size_class), last_base_r, last_class_r));
       high_ok[size_class] = high_valid_r[size_class] &&
-          !(last_valid_r &&
-            overlap(high_base_r[size_class], CLASS_W'(size_class), last_base_r, last_class_r));
+          !(last_valid_r && overlap(high_base_r[size_class], BLOCK_CLASS_W'(size_class),
+                                    last_base_r, last_class_r));
     end
   end
 
   always_comb begin
     o_ready = 1'b0;
     o_base  = '0;
-    for (int size_class = 0; size_class < CLASSES; size_class++) begin
-      if (i_class == CLASS_W'(size_class)) begin
+    for (int size_class = 0; size_class < BLOCK_CLASSES; size_class++) begin
+      if (i_class == BLOCK_CLASS_W'(size_class)) begin
         o_ready = low_ok[size_class] || high_ok[size_class];
         o_base  = low_ok[size_class] ? low_base_r[size_class] : high_base_r[size_class];
       end
@@ -158,7 +147,7 @@ module bic_host_axi_alloc #(
   assign o_empty = (busy_r == '0);
 
 `ifndef SYNTHESIS
-  logic [SLOTS-1:0] free_overlap;
+  logic [BUF_BEATS-1:0] free_overlap;
 
   always_comb begin
     free_overlap = '0;
@@ -184,7 +173,7 @@ module bic_host_axi_alloc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_overlap == '0)
   else $error("bic_host_axi_alloc: one block freed twice");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> 32'(i_class) < CLASSES)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> 32'(i_class) < BLOCK_CLASSES)
   else $error("bic_host_axi_alloc: block size beyond the largest class");
 `endif
 

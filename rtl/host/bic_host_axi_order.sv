@@ -5,7 +5,6 @@ module bic_host_axi_order #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic [   ID_W-1:0] i_tag_id     [TAGS],
     output logic               o_tag_avail,
     output logic [INDEX_W-1:0] o_new_tag,
     input  logic               i_accept,
@@ -22,6 +21,7 @@ module bic_host_axi_order #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               i_release,
     input  logic [INDEX_W-1:0] i_release_tag,
+    output logic [   ID_W-1:0] o_tag_id     [TAGS],
     output logic [   TAGS-1:0] o_busy,
     output logic [   TAGS-1:0] o_blocked
 );
@@ -31,6 +31,7 @@ module bic_host_axi_order #(
   logic [   TAGS-1:0] youngest_r;
   logic [   TAGS-1:0] follower_valid_r;
   logic [INDEX_W-1:0] follower_r       [TAGS];
+  logic [   ID_W-1:0] id_r             [TAGS];
   logic [   TAGS-1:0] leader;
   logic               new_blocked;
   logic [INDEX_W-1:0] pointer_r;
@@ -53,7 +54,7 @@ module bic_host_axi_order #(
   always_comb begin
     new_blocked = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      leader[tag] = busy_r[tag] && youngest_r[tag] && (i_tag_id[tag] == i_accept_id);
+      leader[tag] = busy_r[tag] && youngest_r[tag] && (id_r[tag] == i_accept_id);
       if (leader[tag] && !(i_release && i_release_tag == INDEX_W'(tag))) begin
         new_blocked = 1'b1;
       end
@@ -95,6 +96,7 @@ module bic_host_axi_order #(
           follower_r[tag] <= o_new_tag;
         end
       end
+      id_r[o_new_tag] <= i_accept_id;
     end
   end
 
@@ -135,6 +137,7 @@ module bic_host_axi_order #(
     end
   end
 
+  assign o_tag_id  = id_r;
   assign o_busy    = busy_r;
   assign o_blocked = blocked_r;
 
@@ -155,7 +158,7 @@ module bic_host_axi_order #(
   always_comb begin
     older_same_id = 1'b0;
     for (int tag = 0; tag < TAGS; tag++) begin
-      if (busy_r[tag] && INDEX_W'(tag) != i_start_tag && i_tag_id[tag] == i_tag_id[i_start_tag] &&
+      if (busy_r[tag] && INDEX_W'(tag) != i_start_tag && id_r[tag] == id_r[i_start_tag] &&
           age_r[tag] < age_r[i_start_tag]) begin
         older_same_id = 1'b1;
       end

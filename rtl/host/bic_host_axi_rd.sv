@@ -1,8 +1,8 @@
 module bic_host_axi_rd
   import bic_pkg::*;
+  import bic_host_pkg::*;
 #(
-    parameter int ID_W    = 8,
-    parameter int CLASS_W = 3
+    parameter int ID_W = 8
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -40,23 +40,20 @@ module bic_host_axi_rd
     output logic                           o_idle
 );
 
-  localparam int CLASSES = LINE_W + 1;
-  // marks a decoded line of a cold read, as set by the cold line intake
-  localparam int COLD_CTX_BIT = CTX_W - 1;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
-    logic [ID_W-1:0]      id;
-    logic [BUF_IDX_W-1:0] base;
-    logic [CLASS_W-1:0]   size_class;
-    logic [LINE_W-1:0]    start;
-    logic [AXI_LEN_W-1:0] len;
-    logic                 owns;
+    logic [BUF_IDX_W-1:0]     base;
+    logic [BLOCK_CLASS_W-1:0] size_class;
+    logic [LINE_W-1:0]        start;
+    logic [AXI_LEN_W-1:0]     len;
+    logic                     owns;
   } tag_info_t;
 
   typedef struct packed {
     logic [RTAG_W-1:0]     tag;
+    logic [ID_W-1:0]       id;
     tag_info_t             info;
     logic                  nodata;
     logic [AXI_RESP_W-1:0] resp;
@@ -70,136 +67,115 @@ module bic_host_axi_rd
   } beat_t;
 
   // tag table
-  logic       [  READ_TAGS-1:0] busy;
-  logic       [  READ_TAGS-1:0] blocked;
-  logic       [  READ_TAGS-1:0] nodata_r;
-  logic       [  READ_TAGS-1:0] arrived_r;
-  logic       [  READ_TAGS-1:0] started_r;
-  tag_info_t                    info_r        [READ_TAGS];
-  logic       [       ID_W-1:0] tag_id        [READ_TAGS];
-  logic       [ AXI_RESP_W-1:0] resp_r        [READ_TAGS];
+  logic      [    READ_TAGS-1:0] busy;
+  logic      [    READ_TAGS-1:0] blocked;
+  logic      [    READ_TAGS-1:0] nodata_r;
+  logic      [    READ_TAGS-1:0] arrived_r;
+  logic      [    READ_TAGS-1:0] started_r;
+  tag_info_t                     info_r        [READ_TAGS];
+  logic      [         ID_W-1:0] tag_id        [READ_TAGS];
+  logic      [   AXI_RESP_W-1:0] resp_r        [READ_TAGS];
 
   // acceptance
   /* verilator lint_off UNUSEDSIGNAL */
   // used by assertions only
-  logic                         shape_bad;
-  logic                         buffer_empty;
+  logic                          shape_bad;
+  logic                          buffer_empty;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         reject;
-  err_cause_e                   cause;
-  logic       [ AXI_RESP_W-1:0] reject_resp;
-  logic       [     PAGE_W-1:0] page;
-  logic       [     LINE_W-1:0] line_lo;
-  logic       [     LINE_W-1:0] line_hi;
-  logic       [     LINE_W-1:0] start;
-  logic       [    CLASS_W-1:0] size_class;
-  logic                         tag_avail;
-  logic       [     RTAG_W-1:0] new_tag;
-  logic                         block_ready;
-  logic       [  BUF_IDX_W-1:0] block_base;
-  logic                         accept;
-  logic                         alloc_take;
+  logic                          reject;
+  logic      [   AXI_RESP_W-1:0] reject_resp;
+  logic      [       LINE_W-1:0] start;
+  logic      [BLOCK_CLASS_W-1:0] size_class;
+  logic                          tag_avail;
+  logic      [       RTAG_W-1:0] new_tag;
+  logic                          block_ready;
+  logic      [    BUF_IDX_W-1:0] block_base;
+  logic                          accept;
+  logic                          alloc_take;
 
   // response engine
-  logic                         act_valid_r;
-  burst_t                       act_r;
-  logic       [  AXI_LEN_W-1:0] act_pos_r;
-  logic                         sel_valid_r;
-  burst_t                       sel_r;
-  burst_t                       held;
-  logic       [  AXI_LEN_W-1:0] held_pos;
-  logic                         held_live;
-  logic       [     LINE_W-1:0] held_beat;
-  logic       [  BUF_IDX_W-1:0] held_slot;
-  logic                         held_in_ram;
-  logic                         held_hit;
-  logic       [     RTAG_W-1:0] rd_tag;
-  logic                         rd_cold;
-  logic                         rd_write;
-  logic                         cold_end;
-  burst_t                       arrival;
-  logic                         arrival_first;
-  logic                         take_sel;
-  logic                         start_bypass;
-  logic                         issue_gen;
-  logic                         issue_ram;
-  logic                         issue_bypass;
-  logic                         issue;
-  burst_t                       cur;
-  logic                         last;
-  logic                         done;
-  logic       [  READ_TAGS-1:0] ready_vec;
-  logic                         pick_valid;
-  logic       [     RTAG_W-1:0] pick_tag;
+  logic                          act_valid_r;
+  burst_t                        act_r;
+  logic      [    AXI_LEN_W-1:0] act_pos_r;
+  logic                          sel_valid_r;
+  burst_t                        sel_r;
+  burst_t                        held;
+  logic      [    AXI_LEN_W-1:0] held_pos;
+  logic                          held_live;
+  logic      [       LINE_W-1:0] held_beat;
+  logic      [    BUF_IDX_W-1:0] held_slot;
+  logic                          held_in_ram;
+  logic                          held_hit;
+  logic      [       RTAG_W-1:0] rd_tag;
+  logic                          rd_cold;
+  logic                          rd_write;
+  logic                          cold_end;
+  burst_t                        arrival;
+  logic                          arrival_first;
+  logic                          take_sel;
+  logic                          start_bypass;
+  logic                          issue_gen;
+  logic                          issue_ram;
+  logic                          issue_bypass;
+  logic                          issue;
+  burst_t                        cur;
+  logic                          last;
+  logic                          done;
+  logic      [    READ_TAGS-1:0] ready_vec;
+  logic                          pick_valid;
+  logic      [       RTAG_W-1:0] pick_tag;
 
   // read buffer
-  logic       [ RBUF_BEATS-1:0] slot_valid_r;
-  logic       [ RBUF_BEATS-1:0] slot_err_r;
-  logic       [  BUF_IDX_W-1:0] write_slot;
-  logic       [ RBUF_BEATS-1:0] clear_mask;
-  logic       [ RBUF_BEATS-1:0] set_mask;
-  logic       [     DATA_W-1:0] ram_rdata;
-  logic       [     DATA_W-1:0] rd_data;
+  logic      [   RBUF_BEATS-1:0] slot_valid_r;
+  logic      [   RBUF_BEATS-1:0] slot_err_r;
+  logic      [    BUF_IDX_W-1:0] write_slot;
+  logic      [   RBUF_BEATS-1:0] clear_mask;
+  logic      [   RBUF_BEATS-1:0] set_mask;
+  logic      [       DATA_W-1:0] ram_rdata;
+  logic      [       DATA_W-1:0] rd_data;
 
   // output queue
-  logic                         land_r;
-  logic       [       ID_W-1:0] land_id_r;
-  logic       [ AXI_RESP_W-1:0] land_resp_r;
-  logic                         land_last_r;
-  logic                         out_push;
-  beat_t                        out_beat;
-  logic                         out_ready;
-  logic                         out_valid;
-  beat_t                        out_head;
-  logic       [OUT_COUNT_W-1:0] out_count;
-  logic                         can_push;
-  logic                         can_read;
-
-  function automatic logic [LINE_W-1:0] class_mask(input logic [CLASS_W-1:0] size_class_in);
-    return LINE_W'((LINE_W + 1)'(1) << size_class_in) - 1'b1;
-  endfunction
-
-  function automatic logic [RBUF_BEATS-1:0] block_mask(input logic [BUF_IDX_W-1:0] base,
-                                                       input logic [CLASS_W-1:0] size_class_in);
-    logic [BUF_IDX_W-1:0] keep;
-    keep = ~((BUF_IDX_W'(1) << size_class_in) - 1'b1);
-    for (int slot = 0; slot < RBUF_BEATS; slot++) begin
-      block_mask[slot] = (((BUF_IDX_W'(slot) ^ base) & keep) == '0);
-    end
-  endfunction
+  logic                          land_r;
+  logic      [         ID_W-1:0] land_id_r;
+  logic      [   AXI_RESP_W-1:0] land_resp_r;
+  logic                          land_last_r;
+  logic                          out_push;
+  beat_t                         out_beat;
+  logic                          out_ready;
+  logic                          out_valid;
+  beat_t                         out_head;
+  logic      [  OUT_COUNT_W-1:0] out_count;
+  logic                          can_push;
+  logic                          can_read;
 
   function automatic burst_t tag_burst(input logic [RTAG_W-1:0] tag);
     tag_burst.tag    = tag;
+    tag_burst.id     = tag_id[tag];
     tag_burst.info   = info_r[tag];
     tag_burst.nodata = nodata_r[tag];
     tag_burst.resp   = resp_r[tag];
   endfunction
 
   // request checks
-  bic_host_axi_check #(
-      .CLASS_W(CLASS_W)
-  ) u_check (
+  bic_host_axi_check u_check (
       .i_cfg      (i_cfg),
-      .i_line_addr(i_host_araddr[HOST_ADDR_W-1:LINE_OFS_W]),
+      .i_tag      ({1'b0, new_tag}),
+      .i_id       (ERR_ID_W'(i_host_arid)),
+      .i_addr     (i_host_araddr),
       .i_len      (i_host_arlen),
       .i_size     (i_host_arsize),
       .i_burst    (i_host_arburst),
       .o_shape_bad(shape_bad),
       .o_reject   (reject),
-      .o_cause    (cause),
       .o_resp     (reject_resp),
-      .o_page     (page),
-      .o_line_lo  (line_lo),
-      .o_line_hi  (line_hi),
       .o_start    (start),
-      .o_class    (size_class)
+      .o_class    (size_class),
+      .o_req      (o_acc_req),
+      .o_err      (o_acc_err)
   );
 
   bic_host_axi_alloc #(
-      .SLOTS  (RBUF_BEATS),
-      .CLASSES(CLASSES),
-      .CLASS_W(CLASS_W),
-      .FREES  (1)
+      .FREES(1)
   ) u_alloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -220,14 +196,6 @@ module bic_host_axi_rd
 
   assign o_acc_valid = accept;
   assign o_acc_reject = reject;
-  assign o_acc_req.tag = {1'b0, new_tag};
-  assign o_acc_req.write = 1'b0;
-  assign o_acc_req.page = page;
-  assign o_acc_req.line_lo = line_lo;
-  assign o_acc_req.line_hi = line_hi;
-  assign o_acc_err.cause = cause;
-  assign o_acc_err.addr = i_host_araddr;
-  assign o_acc_err.id = ERR_ID_W'(i_host_arid);
 
   // broadcast beat from memory
   assign rd_tag = i_rd_info.ctx[RTAG_W-1:0];
@@ -277,19 +245,12 @@ module bic_host_axi_rd
     end
   end
 
-  always_comb begin
-    for (int tag = 0; tag < READ_TAGS; tag++) begin
-      tag_id[tag] = info_r[tag].id;
-    end
-  end
-
   bic_host_axi_order #(
       .TAGS(READ_TAGS),
       .ID_W(ID_W)
   ) u_order (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_tag_id     (tag_id),
       .o_tag_avail  (tag_avail),
       .o_new_tag    (new_tag),
       .i_accept     (accept),
@@ -303,6 +264,7 @@ module bic_host_axi_rd
       .i_start_tag  (cur.tag),
       .i_release    (done),
       .i_release_tag(cur.tag),
+      .o_tag_id     (tag_id),
       .o_busy       (busy),
       .o_blocked    (blocked)
   );
@@ -368,7 +330,6 @@ module bic_host_axi_rd
       resp_r[rd_tag] <= AXI_RESP_SLVERR;
     end
     if (accept) begin
-      info_r[new_tag].id         <= i_host_arid;
       info_r[new_tag].base       <= reject ? '0 : block_base;
       info_r[new_tag].size_class <= size_class;
       info_r[new_tag].start      <= start;
@@ -429,7 +390,7 @@ module bic_host_axi_rd
 
   always_ff @(posedge i_clk) begin
     if (issue_ram) begin
-      land_id_r   <= held.info.id;
+      land_id_r   <= held.id;
       land_resp_r <= slot_err_r[held_slot] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       land_last_r <= last;
     end
@@ -438,7 +399,7 @@ module bic_host_axi_rd
   // output queue, its head drives R
   always_comb begin
     out_beat.data = '0;
-    out_beat.id   = cur.info.id;
+    out_beat.id   = cur.id;
     out_beat.resp = cur.resp;
     out_beat.last = last;
     if (land_r) begin
@@ -475,7 +436,7 @@ module bic_host_axi_rd
       .o_count(out_count)
   );
 
-  assign o_id_of_tag = info_r[i_id_tag].id;
+  assign o_id_of_tag = tag_id[i_id_tag];
   assign o_host_rvalid = out_valid;
   assign o_host_rid    = out_head.id;
   assign o_host_rdata  = out_head.data;

@@ -1,42 +1,33 @@
 module bic_host_axi_stream
   import bic_pkg::*;
-#(
-    parameter int CLASS_W = 3
-) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic [    BUF_IDX_W-1:0] i_base        [WRITE_TAGS],
-    input  logic [      CLASS_W-1:0] i_class       [WRITE_TAGS],
-    input  logic [       LINE_W-1:0] i_len         [WRITE_TAGS],
-    input  logic [   WRITE_TAGS-1:0] i_owns,
-    input  logic [   WRITE_TAGS-1:0] i_granted,
-    input  logic                     i_wgrant_valid,
-    input  logic [       WTAG_W-1:0] i_wgrant_tag,
-    input  logic                     i_next_valid,
-    input  logic [       WTAG_W-1:0] i_next_tag,
-    output logic                     o_ram_read,
-    output logic [    BUF_IDX_W-1:0] o_ram_raddr,
-    input  logic [STRB_W+DATA_W-1:0] i_ram_rdata,
-    output logic                     o_done_valid,
-    output logic [       WTAG_W-1:0] o_done_tag,
-    output logic [    BUF_IDX_W-1:0] o_done_base,
-    output logic [      CLASS_W-1:0] o_done_class,
-    output logic                     o_wd_valid,
-    output logic [       DATA_W-1:0] o_wd_data,
-    output logic [       STRB_W-1:0] o_wd_strb,
-    input  logic                     i_wd_ready,
-    output logic                     o_busy
+  import bic_host_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  buf_block_t                     i_block       [WRITE_TAGS],
+    input  logic       [   WRITE_TAGS-1:0] i_owns,
+    input  logic       [   WRITE_TAGS-1:0] i_granted,
+    input  logic                           i_wgrant_valid,
+    input  logic       [       WTAG_W-1:0] i_wgrant_tag,
+    input  logic                           i_next_valid,
+    input  logic       [       WTAG_W-1:0] i_next_tag,
+    output logic                           o_ram_read,
+    output logic       [    BUF_IDX_W-1:0] o_ram_raddr,
+    input  logic       [STRB_W+DATA_W-1:0] i_ram_rdata,
+    output logic                           o_done_valid,
+    output logic       [       WTAG_W-1:0] o_done_tag,
+    output logic       [    BUF_IDX_W-1:0] o_done_base,
+    output logic       [BLOCK_CLASS_W-1:0] o_done_class,
+    output logic                           o_wd_valid,
+    output logic       [       DATA_W-1:0] o_wd_data,
+    output logic       [       STRB_W-1:0] o_wd_strb,
+    input  logic                           i_wd_ready,
+    output logic                           o_busy
 );
 
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int GRANT_COUNT_W = $clog2(WRITE_TAGS + 1);
-
-  typedef struct packed {
-    logic [BUF_IDX_W-1:0] base;
-    logic [CLASS_W-1:0]   size_class;
-    logic [LINE_W-1:0]    len;
-  } block_t;
 
   typedef struct packed {
     logic [STRB_W-1:0] strb;
@@ -45,49 +36,45 @@ module bic_host_axi_stream
 
   /* verilator lint_off UNUSEDSIGNAL */
   // used by assertions only
-  logic                       grant_ready;
-  logic                       out_ready;
-  logic   [GRANT_COUNT_W-1:0] grant_count;
+  logic                           grant_ready;
+  logic                           out_ready;
+  logic       [GRANT_COUNT_W-1:0] grant_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                       queued_valid;
-  logic   [       WTAG_W-1:0] queued_tag;
-  logic                       queue_push;
-  logic                       grant_valid;
-  logic   [       WTAG_W-1:0] grant_tag;
-  logic                       stream_valid_r;
-  logic   [       WTAG_W-1:0] stream_tag_r;
-  block_t                     stream_info_r;
-  logic   [       LINE_W-1:0] stream_beat_r;
-  logic                       stream_take;
-  logic   [       WTAG_W-1:0] stream_tag;
-  block_t                     stream_info;
-  logic   [       LINE_W-1:0] stream_beat;
-  logic                       stream_issue;
-  logic                       stream_last;
-  logic                       stream_done;
-  logic                       stream_busy;
-  logic                       out_credit;
-  logic                       direct;
-  logic                       hit_read;
-  logic                       hit_hold;
-  logic                       early_offer;
-  logic                       early_take;
-  logic                       land_nxt;
-  logic                       land_r;
-  logic                       next_fetch;
-  logic   [       WTAG_W-1:0] idle_tag;
-  logic                       hold_valid_r;
-  logic   [       WTAG_W-1:0] hold_tag_r;
-  beat_t                      ram_beat;
-  logic                       out_valid;
-  logic                       out_push;
-  beat_t                      out_head;
-  logic   [  OUT_COUNT_W-1:0] out_count;
-
-  function automatic block_t tag_block(input logic [WTAG_W-1:0] tag);
-    return '{base: i_base[tag], size_class: i_class[tag], len: i_len[tag]};
-  endfunction
+  logic                           queued_valid;
+  logic       [       WTAG_W-1:0] queued_tag;
+  logic                           queue_push;
+  logic                           grant_valid;
+  logic       [       WTAG_W-1:0] grant_tag;
+  logic                           stream_valid_r;
+  logic       [       WTAG_W-1:0] stream_tag_r;
+  buf_block_t                     stream_info_r;
+  logic       [       LINE_W-1:0] stream_beat_r;
+  logic                           stream_take;
+  logic       [       WTAG_W-1:0] stream_tag;
+  buf_block_t                     stream_info;
+  logic       [       LINE_W-1:0] stream_beat;
+  logic                           stream_issue;
+  logic                           stream_last;
+  logic                           stream_done;
+  logic                           stream_busy;
+  logic                           out_credit;
+  logic                           direct;
+  logic                           hit_read;
+  logic                           hit_hold;
+  logic                           early_offer;
+  logic                           early_take;
+  logic                           land_nxt;
+  logic                           land_r;
+  logic                           next_fetch;
+  logic       [       WTAG_W-1:0] idle_tag;
+  logic                           hold_valid_r;
+  logic       [       WTAG_W-1:0] hold_tag_r;
+  beat_t                          ram_beat;
+  logic                           out_valid;
+  logic                           out_push;
+  beat_t                          out_head;
+  logic       [  OUT_COUNT_W-1:0] out_count;
 
   assign ram_beat   = i_ram_rdata;
 
@@ -114,7 +101,7 @@ module bic_host_axi_stream
   assign grant_tag = queued_valid ? queued_tag : i_wgrant_tag;
   assign stream_take = !stream_valid_r && grant_valid;
   assign stream_tag = stream_valid_r ? stream_tag_r : grant_tag;
-  assign stream_info = stream_valid_r ? stream_info_r : tag_block(grant_tag);
+  assign stream_info = stream_valid_r ? stream_info_r : i_block[grant_tag];
   assign stream_beat = stream_valid_r ? stream_beat_r : '0;
   assign stream_last = (stream_beat == stream_info.len);
   assign stream_busy = stream_valid_r || queued_valid;
@@ -130,7 +117,7 @@ module bic_host_axi_stream
       !(hold_valid_r && hold_tag_r == i_next_tag);
   assign idle_tag = next_fetch ? i_next_tag : (hold_valid_r ? hold_tag_r : i_wgrant_tag);
   assign o_ram_raddr = stream_busy ? (stream_info.base | BUF_IDX_W'(stream_beat)) :
-      i_base[idle_tag];
+      i_block[idle_tag].base;
   assign o_ram_read = out_credit && (stream_busy || !hold_valid_r || next_fetch);
 
   assign direct = i_wgrant_valid && !stream_busy;
@@ -185,7 +172,7 @@ module bic_host_axi_stream
   always_ff @(posedge i_clk) begin
     if (stream_take) begin
       stream_tag_r  <= grant_tag;
-      stream_info_r <= tag_block(grant_tag);
+      stream_info_r <= i_block[grant_tag];
     end
   end
 

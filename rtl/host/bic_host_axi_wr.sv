@@ -1,8 +1,8 @@
 module bic_host_axi_wr
   import bic_pkg::*;
+  import bic_host_pkg::*;
 #(
-    parameter int ID_W    = 8,
-    parameter int CLASS_W = 3
+    parameter int ID_W = 8
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -54,7 +54,6 @@ module bic_host_axi_wr
     output logic                        o_idle
 );
 
-  localparam int CLASSES = LINE_W + 1;
   localparam int AW_DEPTH = 4;
   localparam int AW_COUNT_W = $clog2(AW_DEPTH + 1);
   localparam int FREE_STREAM = 0;
@@ -77,110 +76,88 @@ module bic_host_axi_wr
     logic [DATA_W-1:0] data;
   } w_t;
 
-  typedef struct packed {
-    logic [BUF_IDX_W-1:0] base;
-    logic [CLASS_W-1:0]   size_class;
-    logic [LINE_W-1:0]    len;
-  } block_t;
-
-  typedef struct packed {
-    logic [ID_W-1:0] id;
-    block_t          block;
-  } tag_info_t;
-
   /* verilator lint_off UNUSEDSIGNAL */
   // used by assertions only, and the B pick already passes over blocked tags
-  logic                                          buffer_empty;
-  logic       [   WRITE_TAGS-1:0]                blocked;
+  logic                                              buffer_empty;
+  logic       [   WRITE_TAGS-1:0]                    blocked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tag table
-  logic       [   WRITE_TAGS-1:0]                busy;
-  logic       [   WRITE_TAGS-1:0]                done_r;
-  logic       [   WRITE_TAGS-1:0]                owns_r;
-  tag_info_t                                     info_r           [WRITE_TAGS];
-  logic       [         ID_W-1:0]                tag_id           [WRITE_TAGS];
-  logic       [   AXI_RESP_W-1:0]                resp_r           [WRITE_TAGS];
+  logic       [   WRITE_TAGS-1:0]                    busy;
+  logic       [   WRITE_TAGS-1:0]                    done_r;
+  logic       [   WRITE_TAGS-1:0]                    owns_r;
+  buf_block_t                                        block_r          [WRITE_TAGS];
+  logic       [         ID_W-1:0]                    tag_id           [WRITE_TAGS];
+  logic       [   AXI_RESP_W-1:0]                    resp_r           [WRITE_TAGS];
 
   // address queue and the write at its head
-  aw_t                                           aw_in;
-  logic                                          aw_ready;
-  logic                                          aw_push;
-  logic       [   AW_COUNT_W-1:0]                aw_count;
-  logic                                          head_valid;
-  aw_t                                           head;
-  logic                                          shape_bad;
-  logic                                          reject;
-  err_cause_e                                    cause;
-  logic       [   AXI_RESP_W-1:0]                reject_resp;
-  logic       [       PAGE_W-1:0]                page;
-  logic       [       LINE_W-1:0]                line_lo;
-  logic       [       LINE_W-1:0]                line_hi;
-  logic       [       LINE_W-1:0]                start;
-  logic       [      CLASS_W-1:0]                size_class;
+  aw_t                                               aw_in;
+  logic                                              aw_ready;
+  logic                                              aw_push;
+  logic       [   AW_COUNT_W-1:0]                    aw_count;
+  logic                                              head_valid;
+  aw_t                                               head;
+  logic                                              shape_bad;
+  logic                                              reject;
+  logic       [   AXI_RESP_W-1:0]                    reject_resp;
+  logic       [       LINE_W-1:0]                    start;
+  logic       [BLOCK_CLASS_W-1:0]                    size_class;
 
   // data intake
-  w_t                                            w_in;
-  logic                                          w_ready_r;
-  logic                                          w_port_take;
-  logic                                          w_hold_valid_r;
-  logic                                          w_hold_valid_nxt;
-  w_t                                            w_hold_r;
-  logic                                          head_valid_nxt;
-  logic                                          w_valid;
-  logic                                          w_ready;
-  w_t                                            w_beat;
-  logic       [    AXI_LEN_W-1:0]                beat_r;
-  logic                                          head_owns_r;
-  logic       [    BUF_IDX_W-1:0]                head_base_r;
-  logic                                          head_last;
-  logic                                          need_block;
-  logic                                          block_ready;
-  logic       [    BUF_IDX_W-1:0]                block_base;
-  logic       [    BUF_IDX_W-1:0]                base_cur;
-  logic                                          tag_avail;
-  logic       [       WTAG_W-1:0]                new_tag;
-  logic                                          beat_take;
-  logic                                          alloc_take;
-  logic                                          store;
-  logic                                          accept;
-  logic                                          hold_conflict;
-  logic                                          defer_start;
-  logic                                          defer_r;
-  cfg_t                                          check_cfg;
-  logic       [    BUF_IDX_W-1:0]                store_slot;
+  w_t                                                w_in;
+  logic                                              w_ready_r;
+  logic                                              w_port_take;
+  logic                                              w_hold_valid_r;
+  logic                                              w_hold_valid_nxt;
+  w_t                                                w_hold_r;
+  logic                                              head_valid_nxt;
+  logic                                              w_valid;
+  logic                                              w_ready;
+  w_t                                                w_beat;
+  logic       [    AXI_LEN_W-1:0]                    beat_r;
+  logic                                              head_owns_r;
+  logic       [    BUF_IDX_W-1:0]                    head_base_r;
+  logic                                              head_last;
+  logic                                              need_block;
+  logic                                              block_ready;
+  logic       [    BUF_IDX_W-1:0]                    block_base;
+  logic       [    BUF_IDX_W-1:0]                    base_cur;
+  logic                                              tag_avail;
+  logic       [       WTAG_W-1:0]                    new_tag;
+  logic                                              beat_take;
+  logic                                              alloc_take;
+  logic                                              store;
+  logic                                              accept;
+  logic                                              hold_conflict;
+  logic                                              defer_start;
+  logic                                              defer_r;
+  cfg_t                                              check_cfg;
+  logic       [    BUF_IDX_W-1:0]                    store_slot;
 
   // data out toward memory
-  logic       [   WRITE_TAGS-1:0]                granted_r;
-  logic       [    BUF_IDX_W-1:0]                tag_base         [WRITE_TAGS];
-  logic       [      CLASS_W-1:0]                tag_class        [WRITE_TAGS];
-  logic       [       LINE_W-1:0]                tag_len          [WRITE_TAGS];
-  logic                                          ram_read;
-  logic       [    BUF_IDX_W-1:0]                ram_raddr;
-  logic       [STRB_W+DATA_W-1:0]                ram_rdata;
-  logic                                          stream_done;
-  logic       [       WTAG_W-1:0]                stream_tag;
-  logic       [    BUF_IDX_W-1:0]                stream_base;
-  logic       [      CLASS_W-1:0]                stream_class;
-  logic                                          stream_busy;
+  logic       [   WRITE_TAGS-1:0]                    granted_r;
+  logic                                              ram_read;
+  logic       [    BUF_IDX_W-1:0]                    ram_raddr;
+  logic       [STRB_W+DATA_W-1:0]                    ram_rdata;
+  logic                                              stream_done;
+  logic       [       WTAG_W-1:0]                    stream_tag;
+  logic       [    BUF_IDX_W-1:0]                    stream_base;
+  logic       [BLOCK_CLASS_W-1:0]                    stream_class;
+  logic                                              stream_busy;
 
   // responses
-  logic       [   WRITE_TAGS-1:0]                b_ready_vec;
-  logic                                          b_bypass;
-  logic                                          b_valid;
-  logic       [       WTAG_W-1:0]                b_tag;
-  logic                                          b_load;
-  logic                                          bvalid_r;
-  logic       [         ID_W-1:0]                bid_r;
-  logic       [   AXI_RESP_W-1:0]                bresp_r;
+  logic       [   WRITE_TAGS-1:0]                    b_ready_vec;
+  logic                                              b_bypass;
+  logic                                              b_valid;
+  logic       [       WTAG_W-1:0]                    b_tag;
+  logic                                              b_load;
+  logic                                              bvalid_r;
+  logic       [         ID_W-1:0]                    bid_r;
+  logic       [   AXI_RESP_W-1:0]                    bresp_r;
 
-  logic       [        FREES-1:0]                free_valid;
-  logic       [        FREES-1:0][BUF_IDX_W-1:0] free_base;
-  logic       [        FREES-1:0][  CLASS_W-1:0] free_class;
-
-  function automatic logic [LINE_W-1:0] class_mask(input logic [CLASS_W-1:0] size_class_in);
-    return LINE_W'((LINE_W + 1)'(1) << size_class_in) - 1'b1;
-  endfunction
+  logic       [        FREES-1:0]                    free_valid;
+  logic       [        FREES-1:0][    BUF_IDX_W-1:0] free_base;
+  logic       [        FREES-1:0][BLOCK_CLASS_W-1:0] free_class;
 
   // address queue
   assign aw_in.id    = i_host_awid;
@@ -212,30 +189,25 @@ module bic_host_axi_wr
     check_cfg.enable = w_beat.enable || defer_r;
   end
 
-  bic_host_axi_check #(
-      .CLASS_W(CLASS_W)
-  ) u_check (
+  bic_host_axi_check u_check (
       .i_cfg      (check_cfg),
-      .i_line_addr(head.addr[HOST_ADDR_W-1:LINE_OFS_W]),
+      .i_tag      ({1'b1, new_tag}),
+      .i_id       (ERR_ID_W'(head.id)),
+      .i_addr     (head.addr),
       .i_len      (head.len),
       .i_size     (head.size),
       .i_burst    (head.burst),
       .o_shape_bad(shape_bad),
       .o_reject   (reject),
-      .o_cause    (cause),
       .o_resp     (reject_resp),
-      .o_page     (page),
-      .o_line_lo  (line_lo),
-      .o_line_hi  (line_hi),
       .o_start    (start),
-      .o_class    (size_class)
+      .o_class    (size_class),
+      .o_req      (o_acc_req),
+      .o_err      (o_acc_err)
   );
 
   bic_host_axi_alloc #(
-      .SLOTS  (WBUF_BEATS),
-      .CLASSES(CLASSES),
-      .CLASS_W(CLASS_W),
-      .FREES  (FREES)
+      .FREES(FREES)
   ) u_alloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -297,13 +269,13 @@ module bic_host_axi_wr
 
   // A read held at the AR port was accepted first. A write to its page takes its last beat
   // but is accepted only after the read has left the hold, to keep acceptance order.
-  assign hold_conflict = i_hold_valid && (i_hold_page == page);
+  assign hold_conflict = i_hold_valid && (i_hold_page == o_acc_req.page);
   assign defer_start = beat_take && head_last && hold_conflict && !reject;
   assign accept = (beat_take && head_last && !defer_start) ||
       (defer_r && !hold_conflict && tag_avail && i_room);
   assign o_defer_next = defer_start || (defer_r && !accept);
   assign o_last_waiting = head_last && (w_hold_valid_r || w_port_take) && !beat_take;
-  assign o_read_conflict = (i_read_page == page) || reject;
+  assign o_read_conflict = (i_read_page == o_acc_req.page) || reject;
   assign base_cur = head_owns_r ? head_base_r : block_base;
   assign store_slot = base_cur | BUF_IDX_W'((start + beat_r[LINE_W-1:0]) & class_mask(size_class));
 
@@ -346,16 +318,8 @@ module bic_host_axi_wr
   );
 
   // acceptance
-  assign o_acc_valid       = accept;
-  assign o_acc_reject      = reject;
-  assign o_acc_req.tag     = {1'b1, new_tag};
-  assign o_acc_req.write   = 1'b1;
-  assign o_acc_req.page    = page;
-  assign o_acc_req.line_lo = line_lo;
-  assign o_acc_req.line_hi = line_hi;
-  assign o_acc_err.cause   = cause;
-  assign o_acc_err.addr    = head.addr;
-  assign o_acc_err.id      = ERR_ID_W'(head.id);
+  assign o_acc_valid  = accept;
+  assign o_acc_reject = reject;
 
   // buffer blocks return after streaming, on an error completion, or on a late rejection
   always_comb begin
@@ -363,30 +327,18 @@ module bic_host_axi_wr
     free_base[FREE_STREAM]  = stream_base;
     free_class[FREE_STREAM] = stream_class;
     free_valid[FREE_CPL]    = i_cpl_valid && owns_r[i_cpl_tag];
-    free_base[FREE_CPL]     = info_r[i_cpl_tag].block.base;
-    free_class[FREE_CPL]    = info_r[i_cpl_tag].block.size_class;
+    free_base[FREE_CPL]     = block_r[i_cpl_tag].base;
+    free_class[FREE_CPL]    = block_r[i_cpl_tag].size_class;
     free_valid[FREE_REJECT] = accept && reject && head_owns_r;
     free_base[FREE_REJECT]  = head_base_r;
     free_class[FREE_REJECT] = size_class;
   end
 
   // write data toward the memory port
-  always_comb begin
-    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-      tag_base[tag]  = info_r[tag].block.base;
-      tag_class[tag] = info_r[tag].block.size_class;
-      tag_len[tag]   = info_r[tag].block.len;
-    end
-  end
-
-  bic_host_axi_stream #(
-      .CLASS_W(CLASS_W)
-  ) u_stream (
+  bic_host_axi_stream u_stream (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_base        (tag_base),
-      .i_class       (tag_class),
-      .i_len         (tag_len),
+      .i_block       (block_r),
       .i_owns        (owns_r),
       .i_granted     (granted_r),
       .i_wgrant_valid(i_wgrant_valid),
@@ -416,19 +368,12 @@ module bic_host_axi_wr
     end
   end
 
-  always_comb begin
-    for (int tag = 0; tag < WRITE_TAGS; tag++) begin
-      tag_id[tag] = info_r[tag].id;
-    end
-  end
-
   bic_host_axi_order #(
       .TAGS(WRITE_TAGS),
       .ID_W(ID_W)
   ) u_order (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_tag_id     (tag_id),
       .o_tag_avail  (tag_avail),
       .o_new_tag    (new_tag),
       .i_accept     (accept),
@@ -442,6 +387,7 @@ module bic_host_axi_wr
       .i_start_tag  (b_tag),
       .i_release    (b_load),
       .i_release_tag(b_tag),
+      .o_tag_id     (tag_id),
       .o_busy       (busy),
       .o_blocked    (blocked)
   );
@@ -463,7 +409,7 @@ module bic_host_axi_wr
 
   always_ff @(posedge i_clk) begin
     if (b_load) begin
-      bid_r <= info_r[b_tag].id;
+      bid_r <= tag_id[b_tag];
       if (i_cfg.fatal) begin
         bresp_r <= AXI_RESP_SLVERR;
       end else if (b_bypass) begin
@@ -515,15 +461,14 @@ module bic_host_axi_wr
       resp_r[i_rsp_tag] <= i_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     end
     if (accept) begin
-      info_r[new_tag].id               <= head.id;
-      info_r[new_tag].block.base       <= base_cur;
-      info_r[new_tag].block.size_class <= size_class;
-      info_r[new_tag].block.len        <= head.len[LINE_W-1:0];
-      resp_r[new_tag]                  <= reject_resp;
+      block_r[new_tag].base       <= base_cur;
+      block_r[new_tag].size_class <= size_class;
+      block_r[new_tag].len        <= head.len[LINE_W-1:0];
+      resp_r[new_tag]             <= reject_resp;
     end
   end
 
-  assign o_id_of_tag = info_r[i_id_tag].id;
+  assign o_id_of_tag = tag_id[i_id_tag];
   assign o_idle = (busy == '0) && !defer_r && !bvalid_r && !stream_busy;
 
 `ifndef SYNTHESIS

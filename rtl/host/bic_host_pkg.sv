@@ -42,4 +42,28 @@ package bic_host_pkg;
   // a read beat with this context bit set is a decoded line, not memory data
   localparam int COLD_CTX_BIT = CTX_W - 1;
 
+  // host buffer blocks of 2 to the power of class beats, aligned to their size
+  localparam int BUF_BEATS = 1 << BUF_IDX_W;
+  localparam int BLOCK_CLASSES = LINE_W + 1;
+  localparam int BLOCK_CLASS_W = $clog2(BLOCK_CLASSES);
+
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0]     base;
+    logic [BLOCK_CLASS_W-1:0] size_class;
+    logic [LINE_W-1:0]        len;
+  } buf_block_t;
+
+  function automatic logic [LINE_W-1:0] class_mask(input logic [BLOCK_CLASS_W-1:0] size_class);
+    return LINE_W'((LINE_W + 1)'(1) << size_class) - 1'b1;
+  endfunction
+
+  function automatic logic [BUF_BEATS-1:0] block_mask(input logic [BUF_IDX_W-1:0] base,
+                                                      input logic [BLOCK_CLASS_W-1:0] size_class);
+    logic [BUF_IDX_W-1:0] keep;
+    keep = ~((BUF_IDX_W'(1) << size_class) - 1'b1);
+    for (int slot = 0; slot < BUF_BEATS; slot++) begin
+      block_mask[slot] = (((BUF_IDX_W'(slot) ^ base) & keep) == '0);
+    end
+  endfunction
+
 endpackage
