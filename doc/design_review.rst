@@ -317,3 +317,19 @@ Ports and structure
        and a grant with another tag streams its burst from its first beat.
      - top: ``zero_random``, ``hot_random`` and ``write_queue_latency`` mix parked and hot
        writes and check every line; no test targets the case alone
+   * - P10
+     - ``bic_host_port`` built alone with its parameters at their defaults answers every
+       write to a cold page with SLVERR and a ``META`` record, because the switch that
+       enables write-triggered promotion was off below ``bic_top``.
+     - wrong response
+     - The switch is removed, and a write to a cold page always claims a promotion.
+     - hazard unit: ``cold``, ``cold_reads`` and the random tests (cold writes promote,
+       writes to a corrupt page fail with the promotion); top: the cold-page tests
+   * - P11
+     - BREADY is held low, so every write tag is busy and the last W beat of each write
+       waits for one. Every read on AR is held behind that beat, whatever its page, so reads
+       run at the rate of the B channel.
+     - target missed
+     - Only a read of the waiting write's page, or any read while that write is to be
+       rejected, is held. Other reads go in at once.
+     - top: ``perf_write_tags_full`` (rates printed), ``rw_collide``, ``full_tags``

@@ -81,13 +81,19 @@ Top-level tests
    * - reset
      - ``reset_mid_traffic``, ``reset_first_cycle`` (three seeds)
    * - targets
-     - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``
+     - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``, ``perf_write_tags_full``
    * - migrations
      - ``demote_write_race`` (its metadata never reaches DRAM, so the scanner finds no page
        to demote), ``mig_race`` (two seeds: 32 pages written back, demoted while the host
        reads and writes them, then promoted by the policy and by writes; at least one
        demotion, one abandoned demotion and one promotion, every line read back, ownership
        after FLUSH)
+
+``perf_write_tags_full`` runs random single-beat hot reads and writes over 256 cached pages
+with AR and W kept busy and BREADY high on 5% of cycles, so every write tag stays busy and
+the last W beat of each write waits for one. It prints the share of cycles with every write
+tag busy, the read and write beat rates and the mean added latency of the reads. These
+figures are reported, and the test checks every read against the model.
 
 Cold reads and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,7 +208,13 @@ Review findings and targets
        tags reused, the first record must be the lone rejection that opened the storm, the
        last must be the cause, ID and address of one failed request or of an entry fill, and
        ``ERR_COUNT`` must lie between the number of failed requests and that number plus one
-       fill record per invalid-entry access, without ``OVERFLOW``.
+       fill record per invalid-entry access, without ``OVERFLOW``. Then 16 rounds of 24
+       single-beat reads that fail in memory, with a write to an invalid entry sent 20 to 35
+       cycles after them and one more write with another ID sent when its B arrives. The
+       read errors are logged on consecutive cycles, so the failed write's record waits in
+       the backlog of the error log while the next write takes its tag. The last record
+       must name one of the failed requests, with the right ID. The rounds are there to reach
+       the cover point ``bic_host_pipe.backlog_tag_reused``.
      - 
    * - ``parked_throughput``
      - Two writes park on a zero-page fill whose write B the DRAM model holds for 4,000
@@ -838,7 +850,9 @@ Cover points
 ~~~~~~~~~~~~
 
 The testbench samples cover groups (``dv/tb/bic_cover.svh``) on the ports of ``bic_top`` and
-on the reference model, never on signals inside the design. A request is sampled with the
+on the reference model, never on signals inside the design. A case that cannot be seen at
+the ports is a cover property at the end of the design module that holds the state, named
+after the module and its label, with the single bin ``hit``. A request is sampled with the
 tier that the model holds for its page just before the request is accepted, and a response
 when its last beat or its B is taken. ``make coverage`` builds with Verilator's user
 coverage as well, merges the bins of every test and prints each cover point with its bins
@@ -896,6 +910,18 @@ not marked required are printed as reported.
    * - ``corner_cg.corner``
      - yes
      - the corner cases of the requirements, as listed below
+   * - ``bic_host_axi.read_passes_write``
+     - yes
+     - a read is accepted while the last W beat of an earlier write waits for a tag, buffer
+       space or intake room
+   * - ``bic_host_axi.read_waits_for_write``
+     - yes
+     - a read of the page of such a write is taken on AR and waits for the write
+   * - ``bic_host_pipe.backlog_tag_reused``
+     - yes
+     - a request waits at the head of the intake queue with a tag whose error record still
+       waits in the backlog of the error log, so the record's ID cannot come from the front
+       end
 
 The corner bins are sampled as follows.
 

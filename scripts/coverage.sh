@@ -118,9 +118,15 @@ awk '/^   \* - ``[a-z_]+\.[a-z_]+``$/ { gsub(/[ *`-]/, ""); name = $0; next }
   name != "" && /^     - yes$/ { print name } { name = "" }' "$plan" >"$work/required.txt"
 [[ -s $work/required.txt ]] || fail "no required cover points found in $plan"
 awk -F '\t' '!/^#/ && NF >= 2 { print $1 }' "$cover_exclusions" >"$work/cover_excluded.txt"
+# a cover property of the design is a point named module.label with the single bin hit
 awk '/^C / && /\001t\002covergroup/ {
     bin = $0; sub(/^.*\001h\002/, "", bin); sub(/'"'"' [0-9]+$/, "", bin)
     print bin, $NF
+  }
+  /^C / && /\001t\002user\001/ && /\001page\002v_user\// {
+    point = $0; sub(/^.*\001page\002v_user\//, "", point); sub(/\001.*$/, "", point)
+    label = $0; sub(/^.*\001o\002/, "", label); sub(/\001.*$/, "", label)
+    print point "." label ".hit", $NF
   }' "$work/merged.dat" >"$work/bins.txt"
 [[ -s $work/bins.txt ]] || fail "no cover points in $work/merged.dat"
 awk -v required="$work/required.txt" -v excluded="$work/cover_excluded.txt" '

@@ -516,7 +516,37 @@
       env.wait_cycles(4);
       expect_last_error(first.cause, first.id, first.addr, $sformatf("storm %0d, quiet error after it", round));
     end
+
+    // A run of read errors logs one record per cycle, so a write to an invalid entry that fails
+    // inside the run waits in the log's backlog. The next write, sent once that one has its B,
+    // takes the same tag with another ID while the record still waits. The record must still
+    // carry the ID of the failed write.
     quiet_knobs();
+    for (int round = 0; round < 16 && !stop_requested; round++) begin
+      storm_error errors[$];
+      storm_error failed;
+      int unsigned write_id = $urandom_range(255, 0);
+      apb.write(REG_ERR_CLEAR, 1);
+      for (int i = 0; i < 24; i++) begin
+        storm_error error = make_error(6, $urandom_range(255, 0), 0, $urandom_range(2, 1), 5);
+        host.submit(error.txn);
+        errors.push_back(error);
+      end
+      env.wait_cycles(20 + round);
+      failed = make_error(5, write_id, meta_pages[$urandom_range(7, 0)], 0, 0);
+      host.submit(failed.txn);
+      errors.push_back(failed);
+      wait_txn(failed.txn);
+      host.submit(make_write(line_addr(5 + round % 4, $urandom_range(63, 0)), 0, BURST_INCR, (write_id + 1) % 256));
+      env.wait_host_idle();
+      env.wait_cycles(10);
+      match_record(1, errors, $sformatf("backlog round %0d", round));
+      foreach (errors[i]) check_txn_resp(errors[i].txn, RESP_SLVERR, $sformatf("backlog round %0d", round));
+      apb.read(REG_ERR_COUNT, count);
+      if (count[15:0] < errors.size() || count[15:0] > errors.size() + 1 || count[31])
+        tb_error($sformatf("backlog round %0d: ERR_COUNT %h after %0d errors", round, count, errors.size()));
+    end
+
     mem.clear_errors();
     for (int p = 1; p <= 8; p++) read_now(line_addr(p, 0), 63);
     ownership_check("end of test");

@@ -371,6 +371,13 @@ module bic_host_axi
       o_iq
   ))
   else $error("bic_host_axi: intake head changed while stalled");
+
+  // a read goes past a write whose last beat waits, and a read of its page waits for it
+  read_passes_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_acc_valid && ar_after_write);
+
+  read_waits_for_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ar_take && ar_wait && !wr_acc_reject);
 `endif
 
 endmodule

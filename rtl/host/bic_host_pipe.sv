@@ -554,6 +554,10 @@ module bic_host_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |->
       s3_r.count || u_load.counted_r[s3_r.tag])
   else $error("bic_host_pipe: cold read never counted");
+
+  // the front end has given the tag of a waiting record to a new request
+  backlog_tag_reused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_iq_valid && u_log.backlog_r[i_iq.tag]);
 `endif
 
 endmodule
