@@ -69,7 +69,6 @@ module bic_host_axi
     output logic         [      STATS-1:0] o_stat
 );
 
-  localparam int CLASS_W = $clog2(LINE_W + 1);
   localparam int INTAKE_DEPTH = 8;
   localparam int ERR_DEPTH = 4;
   // a read tag is freed once its last beat is in the R queue, so up to four more reads
@@ -121,7 +120,9 @@ module bic_host_axi
   logic                   ar_held_nxt;
   logic                   ar_held_young_r;
   logic                   ar_after_write;
+  logic                   ar_wait;
   logic                   wr_last_waiting;
+  logic                   wr_read_conflict;
   logic      [OPEN_W-1:0] open_reads_r;
   logic      [OPEN_W-1:0] open_reads_nxt;
   cfg_t                   rd_cfg;
@@ -153,11 +154,13 @@ module bic_host_axi
   assign ar_take        = i_host_arvalid && ar_ready_r;
   assign ar_valid       = ar_held_r || ar_take;
   assign ar             = ar_held_r ? ar_held_data_r : ar_in;
-  assign ar_held_nxt    = ar_valid && (!rd_arready || ar_after_write);
+  assign ar_held_nxt    = ar_valid && (!rd_arready || ar_wait);
 
-  // A read taken while the last W beat of a write waits is younger than that write. It is
-  // held until the beat is taken, and the write is then not deferred for it.
+  // A read taken while the last W beat of a write waits is younger than that write, and the
+  // write is not deferred for it. Only a read of the same page, or any read while the write
+  // is to be rejected, is held until the beat is taken. Other reads go in at once.
   assign ar_after_write = wr_last_waiting && (!ar_held_r || ar_held_young_r);
+  assign ar_wait        = ar_after_write && wr_read_conflict;
 
   always_comb begin
     rd_cfg = i_cfg;
@@ -207,8 +210,7 @@ module bic_host_axi
   assign o_id_of_tag = i_id_tag[TAG_W-1] ? wr_id_of_tag : rd_id_of_tag;
 
   bic_host_axi_wr #(
-      .ID_W   (ID_W),
-      .CLASS_W(CLASS_W)
+      .ID_W(ID_W)
   ) u_wr (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -217,8 +219,10 @@ module bic_host_axi
       .i_room            (room),
       .i_hold_valid      (ar_held_r && !ar_held_young_r),
       .i_hold_page       (ar_held_data_r.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
+      .i_read_page       (ar.addr[HOST_ADDR_W-1:PAGE_OFS_W]),
       .o_defer_next      (wr_defer_next),
       .o_last_waiting    (wr_last_waiting),
+      .o_read_conflict   (wr_read_conflict),
       .i_host_awvalid    (i_host_awvalid),
       .o_host_awready    (o_host_awready),
       .i_host_awid       (i_host_awid),
@@ -259,15 +263,14 @@ module bic_host_axi
   );
 
   bic_host_axi_rd #(
-      .ID_W   (ID_W),
-      .CLASS_W(CLASS_W)
+      .ID_W(ID_W)
   ) u_rd (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (rd_cfg),
       .i_live        (live_r),
       .i_room        (room),
-      .i_host_arvalid(ar_valid && !ar_after_write),
+      .i_host_arvalid(ar_valid && !ar_wait),
       .o_host_arready(rd_arready),
       .i_host_arid   (ar.id),
       .i_host_araddr (ar.addr),
@@ -368,6 +371,13 @@ module bic_host_axi
       o_iq
   ))
   else $error("bic_host_axi: intake head changed while stalled");
+
+  // a read goes past a write whose last beat waits, and a read of its page waits for it
+  read_passes_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_acc_valid && ar_after_write);
+
+  read_waits_for_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ar_take && ar_wait && !wr_acc_reject);
 `endif
 
 endmodule

@@ -3,9 +3,7 @@ module bic_host_pipe
   import bic_host_pkg::*;
 #(
     parameter int ID_W = 8,
-    parameter int DISPATCH_DEPTH = 8,
-    // cold writes claim a write-triggered promotion once the promotion path exists
-    parameter bit COLD_WRITE_PROMOTE = 1'b0
+    parameter int DISPATCH_DEPTH = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -354,8 +352,7 @@ module bic_host_pipe
 
   // stage 3: decision, parking, claims and dispatch
   bic_host_pipe_decide #(
-      .DISPATCH_DEPTH    (DISPATCH_DEPTH),
-      .COLD_WRITE_PROMOTE(COLD_WRITE_PROMOTE)
+      .DISPATCH_DEPTH(DISPATCH_DEPTH)
   ) u_decide (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -557,6 +554,10 @@ module bic_host_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cold_valid |->
       s3_r.count || u_load.counted_r[s3_r.tag])
   else $error("bic_host_pipe: cold read never counted");
+
+  // the front end has given the tag of a waiting record to a new request
+  backlog_tag_reused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_iq_valid && u_log.backlog_r[i_iq.tag]);
 `endif
 
 endmodule
