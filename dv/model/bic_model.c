@@ -33,6 +33,7 @@ static struct {
   uint32_t frame_reserve;
   uint64_t hot_pages;
   uint64_t cold_pages;
+  uint64_t alloc_refused;
   int enable;
   int fatal;
   uint8_t *tier;
@@ -112,6 +113,10 @@ void bm_set_enable(int enable) { model.enable = enable; }
 void bm_set_fatal(int fatal) { model.fatal = fatal; }
 uint64_t bm_free_frames(void) { return model.pool[0].count - model.hot_pages; }
 
+/* Allocation requests refused for host writes since the simulation began (statistics counter 14). Policy
+   migrations are not modelled, so a test compares this with the counter only where they cannot be refused. */
+uint64_t bm_alloc_refused(void) { return model.alloc_refused; }
+
 /* acceptance, in the order of the block */
 
 static int line_range_ok(uint64_t addr, int size, int burst, int len) {
@@ -149,12 +154,15 @@ int bm_read_accept(uint64_t addr, int size, int burst, int len) {
   return RESP_OKAY;
 }
 
+/* A refused write counts as one refused allocation request, which is exact while no other write to the page is
+   outstanding. A write that waited on an earlier refused fill of its page makes no request of its own. */
 int bm_write_accept(uint64_t addr, int size, int burst, int len) {
   int resp = reject(addr, size, burst, len);
   if (resp != RESP_OKAY) return resp | ACCEPT_REJECTED;
   uint64_t page = addr >> 12;
   if (model.tier[page] == TIER_ZERO) {
     if (model.pool[0].count - model.hot_pages <= model.frame_reserve) {
+      model.alloc_refused++;
       return RESP_SLVERR | ACCEPT_ALLOC_FAIL;
     }
     model.tier[page] = TIER_HOT;
@@ -162,7 +170,10 @@ int bm_write_accept(uint64_t addr, int size, int burst, int len) {
   } else if (model.tier[page] == TIER_COLD) {
     /* a promotion decodes all four blocks and may use the frame reserve */
     if (model.corrupt[page]) return RESP_SLVERR | ACCEPT_STREAM;
-    if (model.hot_pages >= model.pool[0].count) return RESP_SLVERR | ACCEPT_ALLOC_FAIL;
+    if (model.hot_pages >= model.pool[0].count) {
+      model.alloc_refused++;
+      return RESP_SLVERR | ACCEPT_ALLOC_FAIL;
+    }
     model.tier[page] = TIER_HOT;
     model.hot_pages++;
     model.cold_pages--;

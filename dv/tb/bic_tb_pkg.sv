@@ -143,6 +143,7 @@ package bic_tb_pkg;
   import "DPI-C" function void bm_set_enable(int enable);
   import "DPI-C" function void bm_set_fatal(int fatal);
   import "DPI-C" function longint unsigned bm_free_frames();
+  import "DPI-C" function longint unsigned bm_alloc_refused();
   import "DPI-C" function int bm_read_accept(
     longint unsigned addr,
     int size,
