@@ -687,7 +687,6 @@
 
   // demotion and policy
 
-  localparam int STAT_DEMOTE_ABORTED = 12;
   localparam bit [27:0] WATERMARK_MAX = 28'hfff_ffff;
 
   longint unsigned demote_pages[$];
@@ -924,16 +923,37 @@
     demote_cycle("second pass");
   endtask
 
-  // host writes land at random delays while pages are being demoted
+  // A frame read that the memory port carries while no host request is outstanding belongs to a demotion.
+  task automatic wait_demotion_read(output bit seen, output longint unsigned frame_addr,
+                                    input int unsigned limit = 60000);
+    longint unsigned low = longint'(layout.pool_base[0]) * 512;
+    longint unsigned high = low + longint'(layout.pool_count[0]) * 4096;
+    seen = 0;
+    frame_addr = 0;
+    for (int unsigned waited = 0; waited < limit && !seen && !stop_requested; waited++) begin
+      @(posedge env.host_vif.clk);
+      seen = mem.vif.arvalid && mem.vif.arready && host.pending == 0 && longint'(mem.vif.araddr) >= low &&
+             longint'(mem.vif.araddr) < high;
+      if (seen) frame_addr = longint'(mem.vif.araddr) & ~64'hfff;
+    end
+  endtask
+
+  // Host writes land at random delays while pages are being demoted. A last round then writes every page once the
+  // scanner has started a demotion's frame read with the host idle, long before its extent B, so at least that
+  // demotion must be abandoned whatever the random delays did.
   task automatic demote_write_mid();
     longint unsigned count_base;
     longint unsigned moved;
     longint unsigned aborted;
+    longint unsigned aborted_end;
+    longint unsigned frame_addr;
+    longint unsigned order[$];
+    bit seen;
     demote_start(1024, 96, 24);
     write_corpora(100, 4, 400);
     ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
-    read_stat(STAT_DEMOTE_ABORTED, aborted);
+    read_stat(STAT_DEMOTE_ABORT, aborted);
     busy_knobs();
     demotion_on();
     for (int i = 0; i < 600 && !stop_requested; i++) begin
@@ -946,10 +966,33 @@
       env.wait_cycles($urandom_range(120, 0));
     end
     env.wait_host_idle();
+
+    // placed round
+    foreach (demote_pages[i]) begin
+      while (host.pending >= 8 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(make_write(line_addr(demote_pages[i], $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1));
+    end
+    env.wait_host_idle();
+    wait_demotion_read(seen, frame_addr);
+    if (!seen) tb_error("no demotion read a frame after every page was written");
+
+    // the scanner offers a page only once its entry is clean in DRAM, so the entry names the page of the frame
+    foreach (demote_pages[i])
+      if (entry_tier(demote_pages[i]) == TIER_HOT && longint'(dram_entry(demote_pages[i]) >> 8 & 128'h7ff_ffff) * 512 ==
+          frame_addr)
+        order.push_front(demote_pages[i]);
+      else order.push_back(demote_pages[i]);
+    foreach (order[i]) begin
+      while (host.pending >= 8 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(make_write(line_addr(order[i], $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1));
+    end
+    env.wait_host_idle();
+
     demotion_settle(count_base, moved);
     demotion_off();
-    read_stat(STAT_DEMOTE_ABORTED, count_base);
-    tb_note($sformatf("%0d demotions committed, %0d abandoned by a write", moved, count_base - aborted));
+    read_stat(STAT_DEMOTE_ABORT, aborted_end);
+    tb_note($sformatf("%0d demotions committed, %0d abandoned by a write", moved, aborted_end - aborted));
+    if (aborted_end == aborted) tb_error("no demotion was abandoned by a write");
     quiet_knobs();
     read_every_line(demote_pages);
     ownership_check("after writes during demotion");
