@@ -283,6 +283,7 @@ class bic_test;
         if (!known) run_regs(name, known);
         if (!known) run_space(name, known);
         if (!known) run_cov(name, known);
+        if (!known) run_meet(name, known);
         if (!known) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -2357,5 +2358,6 @@ class bic_test;
   `include "bic_tests_mig.svh"
   `include "bic_tests_regs.svh"
   `include "bic_tests_space.svh"
+  `include "bic_tests_meet.svh"
   `include "bic_tests_cov.svh"
 endclass
