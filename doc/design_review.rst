@@ -2,10 +2,11 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and were given
-only the requirements and the plan. A second review of the plan followed. Each finding
-below is a concrete case that broke the plan, with its severity, the fix now in the design
-and the test or run that covers it. A finding whose unit is not built yet names the rule
-that the specification now holds and the planned test, marked as not yet run.
+only the requirements and the plan. A second review of the plan followed, and later
+changes to the architecture were reviewed in the same way. Each finding below is a
+concrete case that broke the plan, with its severity, the fix now in the design and the
+tests or runs that reach the case. These are top-level tests of the test list, tests of a
+unit's own testbench, or make targets.
 
 Ordinary operation
 ------------------
@@ -152,7 +153,8 @@ Budgets
      - Finding the lowest of 256 counts in one cycle takes about 5 ns.
      - timing
      - A candidate table in flops with a hint queue and a pipelined minimum tree.
-     - policy unit: replacement and masking tests; top: ``policy_promote``
+     - policy unit: ``replace_min``, ``exact_random``, ``offer_hidden_while_closed``;
+       top: ``policy_promote``
    * - B5
      - Every access dirties the hotness field, so uniform traffic beyond the cache drops
        well below 90% of port bandwidth.
@@ -180,8 +182,9 @@ Second review
      - corruption
      - A slot's drain set includes every request of the page issued before the slot
        became visible, and a demotion's frame reads wait until that set is empty.
-     - hazard unit: the quiet monitor in every random test; Murphi models (both fail
-       with the fix removed); top ``demote_write_race`` waits for demotion
+     - hazard unit: the quiet monitor in every random test; ``make model`` (both Murphi
+       models fail with the fix removed); top: ``demote_write_mid`` (writes with delayed
+       B while their pages are demoted), ``demote_write_phase``
    * - S2
      - Writes to lines 0 and 1 of a cold page enter stage 1 one cycle apart. The second
        was compared before the first claimed its slot, so both claim a slot and the
@@ -190,7 +193,8 @@ Second review
      - Stage 3 compares the page with every slot, including one claimed in the previous
        cycle, and parks on a match instead of claiming.
      - top: ``zero_two_writes``, ``proto_two_writes``; hazard unit:
-       ``two_writes_zero_page``; Murphi models (both fail with the fix removed)
+       ``two_writes_zero_page``; ``make model`` (both Murphi models fail with the fix
+       removed)
    * - S3
      - A corrupt cold block delivers wrong lines to the read buffer before validation
        rejects the block, so a read can return bad data with OKAY depending on timing.
@@ -249,8 +253,9 @@ Ports and structure
        reset while WVALID was low.
      - unknown output
      - LAST is masked with WVALID.
-     - ``make gl`` (the synthesized netlist in Icarus Verilog from unknown state; run on
-       the netlist of an earlier tree of this design)
+     - ``make gl`` (the synthesized netlist in Icarus Verilog from unknown state, with
+       ``o_mem_wlast`` checked from the first reset edge; run on a netlist synthesized
+       before the host port's W hold register was added)
    * - P3
      - Hot writes a few cycles apart lost the first-beat prefetch for every write after
        the first, because the prefetch hint left its queue a cycle after the grant, and
@@ -297,7 +302,8 @@ Ports and structure
      - Every host write hit sets the written flag and dirties the entry, whether or not
        it counts. Only the count and the epoch stamp depend on the count flag.
      - metadata cache unit: ``no_count`` and the random tests (the model clears the mark
-       on every write hit); the drain case itself is not reproduced at the top level
+       on every write hit); top: ``demote_write_incompressible`` (a write placed from the
+       last frame beat of a random page's demotion to past its end)
    * - P8
      - A page is cleaned, dirtied and evicted, so its second write-back waits for the B
        of the first. With ENABLE clear and host traffic drained, INIT written between that
@@ -306,7 +312,8 @@ Ports and structure
      - corruption
      - None needed. A write-back slot that waits is busy, so the block is not idle and
        INIT is refused until the last write-back has its B. The notes now say so.
-     - not tested directly; metadata cache unit: the walk's random tests check that one
+     - top: ``init_wb_pending`` (INIT written until taken while delayed metadata
+       write-backs are outstanding); metadata cache unit: the random tests check that one
        page never has two write-backs in flight
    * - P9
      - A write to a zero or cold page waits for its migration while its first beat is held
@@ -315,5 +322,6 @@ Ports and structure
      - corruption
      - None needed. A held beat is offered only in the cycle of a grant with its own tag,
        and a grant with another tag streams its burst from its first beat.
-     - top: ``zero_random``, ``hot_random`` and ``write_queue_latency`` mix parked and hot
-       writes and check every line; no test targets the case alone
+     - top: ``parked_write_pair`` (writes to zero pages wait on delayed fills while
+       younger hot writes on other IDs are granted); ``zero_random``, ``hot_random`` and
+       ``write_queue_latency`` mix parked and hot writes
