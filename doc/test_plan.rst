@@ -255,6 +255,33 @@ Review findings and targets
        against liblz4, and ownership after every FLUSH.
      - L3
 
+   * - ``rw_same_cycle``
+     - 160 pairs of a write and a read of one line, the read handed to the port 0 to 3
+       cycles after the write, on hot pages with partial strobes and on new zero pages. At
+       least one pair in eight must be accepted in one cycle, and every read must return
+       the write.
+       On seed 1, 40 pairs were accepted in one cycle.
+     - 
+   * - ``parked_write_pair``
+     - 48 writes of one to four beats to new zero pages, each followed within five cycles by
+       two hot writes on other IDs, while the DRAM model answers frame writes 150 cycles
+       late. Every line is read back and the frames are checked after FLUSH.
+     - P9
+   * - ``init_wb_pending``
+     - six pages of one metadata set are written, cleaned by the walk, written again and
+       evicted while every metadata write is answered 400 cycles late. With ENABLE clear and
+       the host idle, INIT is written until it is taken, six rounds. It must not be taken
+       while a memory transfer is outstanding in the cycle before its access phase, and the
+       entries of the pages must be zero in DRAM once it completes.
+     - P8
+   * - ``demote_write_incompressible``
+     - one random page demoted alone per round, with a write placed after its last frame
+       beat, first every 100 cycles until a write no longer abandons the demotion (counter
+       12), then by bisection to the last cycle that does, then on each cycle from three
+       before to three after it. The write is OKAY, no demotion commits, and after FLUSH
+       the page is hot with ``MIG`` 0.
+     - P7
+
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.
 
@@ -437,7 +464,7 @@ is checked by the tests below.
      - ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``, ``fatal_stops_migration``,
        ``fatal_spill_stops_migration``
    * - counters 0, 1, 3, 4, 6 to 9, 14
-     - ``stats_basic``, ``frame_exhaust``
+     - ``stats_basic``, ``frame_exhaust``, ``stress_mixed`` (counter 14)
    * - counters 2, 5, 10
      - ``cold_read_corpus``, ``cold_promote_write``, ``stats_codec_read``
    * - counters 11, 12
@@ -499,7 +526,9 @@ Every test reads every line back against the model and ends with the ownership c
      - 
    * - ``demote_write_mid``
      - writes and reads at random delays of up to 120 cycles to 24 pages while they are
-       demoted, with busy memory and host timing; abandoned demotions are counted
+       demoted, with busy memory and host timing, then a write to every page once a
+       demotion has started its frame read with the host idle, its own page first.
+       Counter 12 must have moved.
      - O1, O3, S1
    * - ``demote_evict_pressure``
      - 16 pages 512 apart, so they share a metadata set, demoted while reads and writes to
@@ -670,8 +699,10 @@ FLUSH is written while traffic is in flight and must be refused, logged with cau
 and checked, and the test ends by reading every line of the 41 pages. Every read is
 compared with the model, and the 20,000-cycle watchdog stops the test on a hang. At the
 end, cold reads, promotions and demotions must each have happened, with no migration error
-and ``IRQ_STATUS.ALLOC_FAIL`` clear. A policy migration may still be refused without a
-record, so statistics counter 14 is printed and not judged.
+and ``IRQ_STATUS.ALLOC_FAIL`` clear. Statistics counter 14 must have moved by exactly the
+refusals that the model counts for host writes. With every page fitting a frame above the
+reserve and 48 extents in every class for 41 pages, no rule of the specification lets the
+allocator refuse a policy migration here.
 
 .. list-table::
    :header-rows: 1
