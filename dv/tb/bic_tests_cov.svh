@@ -328,18 +328,6 @@
     expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE, 0, {what, ", CMD_DONE after a refused FLUSH"});
   endtask
 
-  // The free items of every pool are printed when counter 14 has moved, so that a refusal can be placed.
-  task automatic stress_refusal_note(inout longint unsigned seen);
-    longint unsigned value;
-    bit [31:0] free[POOLS];
-    read_stat(STAT_ALLOC_REFUSED, value);
-    if (value == seen) return;
-    foreach (free[c]) apb.read(REG_FREE_COUNT + 12'(16 * c), free[c]);
-    tb_note($sformatf("counter 14 up by %0d, free items of pools 0 to 5: %0d %0d %0d %0d %0d %0d", value - seen,
-                      free[0], free[1], free[2], free[3], free[4], free[5]));
-    seen = value;
-  endtask
-
   // Hot reads and writes, cold reads, zero-page fills, write-triggered and policy promotions and demotions all run
   // at once, under random memory and host timing that changes every 150 requests. The 41 pages in use leave exactly
   // one frame above the reserve when all are hot, so every fill and promotion must be granted and the model's
@@ -360,7 +348,6 @@
     longint unsigned value;
     longint unsigned refused_base;
     longint unsigned refused_model;
-    longint unsigned refused_seen;
     int unsigned roll;
     int unsigned low_wm;
     host_txn txn;
@@ -391,7 +378,6 @@
     for (int n = 0; n < int'(PAGES) - 30; n++) pages.push_back(600 + 3 * n);
     for (int n = 0; n < STATS; n++) read_stat(n, start[n]);
     refused_base = bm_alloc_refused();
-    refused_seen = start[STAT_ALLOC_REFUSED];
 
     for (int phase = 0; phase < PHASES && !stop_requested; phase++) begin
       apb.write(REG_THRESH, {18'd0, 6'(phase % 2 ? 8 : 63), 2'd0, 6'(layout.promote_threshold)});
@@ -401,7 +387,6 @@
       foreach (pages[i]) if (entry_tier(pages[i]) == TIER_COLD) cold.push_back(pages[i]);
       for (int i = 0; i < PHASE_REQUESTS && !stop_requested; i++) begin
         if (i % 150 == 0) stress_knobs();
-        if (i % 25 == 0) stress_refusal_note(refused_seen);
         if (i == PHASE_REQUESTS / 2) stress_refused_flush($sformatf("phase %0d", phase));
         roll = percent_roll();
         if (roll < 20 && cold.size() > 0) begin
