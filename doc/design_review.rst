@@ -81,7 +81,8 @@ Limits, errors and mode changes
      - hang
      - A host-triggered migration that cannot get a frame is refused. Its waiting writes
        get SLVERR and the allocation-failure interrupt.
-     - top: ``frame_exhaust``
+     - top: ``cold_promote_reserve`` (16 frames, a write to a cold page with no frame
+       free), ``demote_small_hot`` (four promotions find no frame), ``frame_exhaust``
    * - L2
      - A write waits on the promotion of a page whose stream is corrupt. The promotion
        aborts and the write either stays parked or starts the same promotion again.
@@ -96,8 +97,9 @@ Limits, errors and mode changes
      - INIT, FLUSH and allocator traffic are host class. A cap of zero stops new policy
        migrations while those in flight finish in the host class. Policy migrations pin
        at most two ways of a set, host-triggered ones a third.
-     - top: ``cap_zero``; metadata cache unit: ``pin_limits``; policy unit:
-       ``scan_cap_zero_class``
+     - top: ``cap_zero`` (INIT and FLUSH with the cap at zero), ``demote_cap``,
+       ``demote_evict_pressure`` (demotions pinned in one metadata set beside host
+       traffic); metadata cache unit: ``pin_limits``; policy unit: ``scan_cap_zero_class``
    * - L4
      - INIT during a promotion resets the bump pointer while the promotion still holds a
        frame from it, so the frame is later given to a second page.
@@ -147,7 +149,9 @@ Budgets
        input slot, and a 3 KB extent at 0xA00 crosses a DRAM 4 KB boundary.
      - hang
      - 17-beat input slots, and fetches are split at 4 KB boundaries.
-     - top: ``mem_split`` (the DRAM model checks every burst); decompressor unit: the raw
+     - top: ``cold_read_corpus`` (float and random pages keep two raw blocks at unaligned
+       offsets of a 3 KB extent, and half of those extents cross a DRAM 4 KB boundary,
+       which the DRAM model fails in any burst); decompressor unit: ``raw align``, the raw
        17-beat case at every byte alignment
    * - B4
      - Finding the lowest of 256 counts in one cycle takes about 5 ns.
