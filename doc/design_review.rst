@@ -2,11 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and were given
-only the requirements and the plan. A second review of the plan followed, and later
-changes to the architecture were reviewed in the same way. Each finding below is a
-concrete case that broke the plan, with its severity, the fix now in the design and the
-tests or runs that reach the case. These are top-level tests of the test list, tests of a
-unit's own testbench, or make targets.
+only the requirements and the plan. A second review of the plan followed. Each finding
+below is a concrete case that broke the plan or, in the last table, the design, with its
+severity, the fix now in the design and the tests or runs that reach the case. These are
+top-level tests of the test list, tests of a unit's own testbench, or make targets.
 
 Ordinary operation
 ------------------
