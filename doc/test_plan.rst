@@ -641,7 +641,9 @@ Demotion cases
    * - every corpus class demoted and written back to hot
      - ``demote_corpus``, ``demote_limits``, ``demote_one_mb``, ``refill_many_pools``
    * - a write in the frame read, compression, extent write and commit drain
-     - ``demote_write_phase`` (placed), ``demote_write_mid`` (random delays)
+     - ``demote_write_phase`` (placed), ``demote_write_mid`` (random delays, then placed at a
+       frame read), ``demote_write_incompressible`` (each cycle around the end of a
+       demotion that marks the page incompressible)
    * - eviction pressure on entries under migration
      - ``demote_evict_pressure``
    * - compressed tier full with demotions pending
