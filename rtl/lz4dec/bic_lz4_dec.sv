@@ -3,7 +3,7 @@ module bic_lz4_dec
   import bic_lz4_dec_pkg::*;
 #(
     parameter int HOST_INPUT_SLOTS = 2,
-    parameter int PROMO_INPUT_SLOTS = 1,
+    parameter int PROMO_INPUT_SLOTS = 2,
     parameter int JOB_QUEUE_DEPTH = 4,
     parameter int RUN_QUEUE_DEPTH = 16,
     parameter int HOST_CREDITS = 32,
@@ -44,8 +44,12 @@ module bic_lz4_dec
   localparam int PUSH_W = $clog2(RUNS + 1);
   localparam int RUN_COUNT_W = $clog2(RUN_QUEUE_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] BLOCK_CREDITS = CREDIT_W'(LINES_PER_BLOCK);
+  localparam int BLOCK_W = $clog2(BLOCKS_PER_PAGE);
 
   logic [SEQ_NUM_W-1:0] seq_r;
+  logic [BLOCK_W-1:0] promo_jobs_r;
+  logic [SEQ_NUM_W-1:0] promo_seq_r;
+  logic [SEQ_NUM_W-1:0] promo_seq;
   logic [CLASSES-1:0][CREDIT_W-1:0] credit_r;
 
   logic [CLASSES-1:0] job_valid;
@@ -102,6 +106,24 @@ module bic_lz4_dec
     end
   end
 
+  // The four jobs of a promotion share the age of its first job, so a host job accepted
+  // while the later ones wait for queue room never ranks ahead of them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      promo_jobs_r <= '0;
+    end else if (job_valid[DEC_PROMO] && job_ready[DEC_PROMO]) begin
+      promo_jobs_r <= promo_jobs_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_valid[DEC_PROMO] && job_ready[DEC_PROMO] && promo_jobs_r == '0) begin
+      promo_seq_r <= seq_r;
+    end
+  end
+
+  assign promo_seq = (promo_jobs_r == '0) ? seq_r : promo_seq_r;
+
   // input slots and fetch per class
   bic_lz4_dec_fetch #(
       .INPUT_SLOTS(HOST_INPUT_SLOTS),
@@ -145,7 +167,7 @@ module bic_lz4_dec
       .i_job_valid  (job_valid[DEC_PROMO]),
       .o_job_ready  (job_ready[DEC_PROMO]),
       .i_job        (job[DEC_PROMO]),
-      .i_seq        (seq_r),
+      .i_seq        (promo_seq),
       .i_boost      (i_promo_urgent),
       .o_req_valid  (o_rd_req_valid[DEC_PROMO]),
       .o_req        (o_rd_req[DEC_PROMO]),
@@ -213,8 +235,6 @@ module bic_lz4_dec
         .o_count(info_count[c])
     );
 
-    assign head_seq[c] = info[c].seq;
-
     // line credits of the destination
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -237,6 +257,12 @@ module bic_lz4_dec
   end
 
   assign promo_urgent = info_valid[DEC_PROMO] && (info[DEC_PROMO].urgent || promo_urgent_r);
+
+  // A policy promotion that an urgent one waits behind ranks as older than every host job,
+  // so its age, which may have wrapped while host jobs passed it, is never compared.
+  assign head_seq[DEC_HOST] = info[DEC_HOST].seq;
+  assign head_seq[DEC_PROMO] = info[DEC_PROMO].urgent ? info[DEC_PROMO].seq :
+      info[DEC_HOST].seq - 1'b1;
 
   // window planning, execution and line assembly
   bic_lz4_dec_plan #(
