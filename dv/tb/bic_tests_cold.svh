@@ -29,6 +29,7 @@
       "cold_reset": cold_reset();
       "cold_latency": cold_latency();
       "cold_latency_promote": cold_latency_promote();
+      "cold_latency_urgent": cold_latency_urgent();
       "cold_latency_match4": cold_latency_match4();
       default: known = 0;
     endcase
@@ -615,11 +616,17 @@
     env.flush_and_check();
   endtask
 
-  // writes to cold pages under a steady stream of host cold reads, each answered within a bound
+  // Bound on a host write that waits on a promotion, from the interface specification (Hot and cold pages): a
+  // first part, and a part for every other host write without its B at acceptance.
+  localparam longint PROMOTE_WAIT_FIRST = 2000;
+  localparam longint PROMOTE_WAIT_EACH = 1600;
+
+  // writes to cold pages under a steady stream of host cold reads, each answered within the bound
   task automatic cold_promote_starve();
     longint unsigned readers[$];
     host_txn writes[$];
     longint worst = 0;
+    longint worst_bound = 0;
     cold_start(1024, 64, 48);
     preload_corpora(100, 91);
     foreach (cold_pages[i]) readers.push_back(cold_pages[i]);
@@ -648,15 +655,25 @@
     foreach (writes[i]) wait_txn(writes[i]);
     background_on = 0;
     env.wait_host_idle();
-    // The specification sets no time for these writes, so the bound is the watchdog's and the worst time is printed.
+
     foreach (writes[i]) begin
       longint taken = writes[i].done_cycle - writes[i].accept_cycle;
+      longint bound = PROMOTE_WAIT_FIRST;
+      int unsigned ahead = 0;
       check_txn_resp(writes[i], RESP_OKAY, "write to a cold page among cold reads");
-      if (taken > worst) worst = taken;
-      if (taken > env.watchdog_cycles) tb_error($sformatf("%s took %0d cycles", writes[i].describe(), taken));
+      foreach (writes[j])
+        if (j != i && writes[j].accept_cycle < writes[i].accept_cycle && writes[j].done_cycle > writes[i].accept_cycle)
+          ahead++;
+      bound += PROMOTE_WAIT_EACH * ahead;
+      tb_note($sformatf("%s: %0d cycles, %0d writes ahead, bound %0d", writes[i].describe(), taken, ahead, bound));
+      if (taken > bound) tb_error($sformatf("%s took %0d cycles, over its bound of %0d", writes[i].describe(), taken, bound));
+      if (taken > worst) begin
+        worst = taken;
+        worst_bound = bound;
+      end
     end
-    $display("MEASURE %-44s %8.2f cycles (reported only)", "write to a cold page under cold reads, worst",
-             real'(worst));
+    $display("MEASURE %-44s %8.2f cycles (bound %0d)", "write to a cold page under cold reads, worst", real'(worst),
+             worst_bound);
     env.flush_and_check();
   endtask
 
@@ -819,6 +836,59 @@
       report_latency($sformatf("cold 64 B read first data, %s, promotion decoding", corpus_label(kind)), worst, failed);
     end
     env.wait_cycles(3000);
+    env.flush_and_check();
+  endtask
+
+  // write to a cold page, returned once the promotion it starts has fetched its first block
+  task automatic start_write_promotion(longint unsigned page, output host_txn write);
+    int unsigned length;
+    longint unsigned extent = env.block_addr(page, 0, length);
+    bit started = 0;
+    write = make_write(line_addr(page, 5), 0, BURST_INCR, 2);
+    mem.set_watch(extent, CLASS_BYTES[env.cold_class_of[page]]);
+    host.submit(write);
+    for (int i = 0; i < 4000 && !stop_requested && !started; i++) begin
+      @(posedge env.host_vif.clk);
+      started = mem.watch_r_beats > 0;
+    end
+    if (!started) tb_error($sformatf("no promotion of page %0d started", page));
+    env.wait_cycles(20);
+  endtask
+
+  // First data while a promotion that a host write waits on decodes, one fresh page written for every measured read.
+  task automatic cold_latency_urgent();
+    int unsigned positions[6] = '{0, 15, 16, 31, 47, 63};
+    longint unsigned write_page = 500;
+    cold_start(1024, 128, 96);
+    foreach (positions[p]) preload_corpora(100 + 10 * p, 81 + p);
+    for (int i = 0; i < 36; i++) begin
+      void'(cold_pack_corpus(CORPUS_TEXT, 600 + i));
+      add_cold(500 + i, "write promotion");
+    end
+    quiet_knobs();
+
+    for (int kind = CORPUS_ZERO; kind <= CORPUS_RANDOM && !stop_requested; kind++) begin
+      longint worst = 0;
+      bit failed = 0;
+      string list = "";
+      foreach (positions[p]) begin
+        int unsigned line = positions[p];
+        longint unsigned base = 100 + 10 * p;
+        longint unsigned page = kind <= CORPUS_POINTER ? base + kind : base + 4 + 2 * (kind - CORPUS_FLOAT) + line / 32;
+        longint latency;
+        host_txn write;
+        read_now(line_addr(page, (line + 32) % 64));
+        start_write_promotion(write_page++, write);
+        measure_read(page, line, latency);
+        wait_txn(write);
+        check_txn_resp(write, RESP_OKAY, "write that started the promotion");
+        if (latency < 0) failed = 1;
+        if (latency > worst) worst = latency;
+        list = {list, $sformatf(" %0d:%0d", line, latency)};
+      end
+      tb_note($sformatf("cold read first data, %s, write promotion decoding, line:cycles%s", corpus_label(kind), list));
+      report_latency($sformatf("cold 64 B read first data, %s, write promotion", corpus_label(kind)), worst, failed);
+    end
     env.flush_and_check();
   endtask
 
