@@ -467,7 +467,8 @@ of the host port, decompressor, compressor and copy unit wrappers are flattened 
 ``bic_top`` and lose their names, so the top-level row holds them along with the glue of
 ``bic_top``. ``make size`` gives a similar split in generic gates, without technology
 mapping. The run was made on the tree of this design before the W hold register of the
-host port was added. The block's area is 138,036 um2.
+host port and the second input slot of the decompressor's promotion context were added.
+The block's area is 138,036 um2.
 
 .. list-table::
    :header-rows: 1
@@ -908,8 +909,9 @@ LZ4 decompressor
 ~~~~~~~~~~~~~~~~
 
 ``bic_lz4_dec`` decodes block jobs of two classes, host and promotion. Each class has its
-own job queue, its own input RAM of 17-beat slots (two for host jobs, one for promotion
-jobs, so a promotion never holds a host slot), its own parser and run queue, and its own
+own job queue, its own input RAM of two 17-beat slots (so a promotion never holds a host
+slot, and the next block of a promotion is fetched while one decodes), its own parser and
+run queue, and its own
 1 KB history context. A job fetches its stored bytes with one memory request of up to
 17 beats from the line that holds its first byte, and starts only when its whole input is
 buffered and its class holds 16 line credits. The parser decodes up to two sequences per
@@ -924,8 +926,13 @@ match whose source lies more than 16 bytes back reads the history through one of
 ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
 window whose source bytes fall in banks it has not yet given to another match. The window
 ends before the first match that finds no port with its banks free. The host context goes
-first unless an urgent promotion is older, so a host job preempts a promotion at any cycle
-and the promotion resumes with its state intact. Output lines carry their class,
+first unless an urgent promotion is older, so a host job preempts a policy promotion at
+any cycle and the promotion resumes with its state intact. A job's age is the count of
+jobs accepted before it, taken at intake. The four jobs of a promotion all take the age of
+its first job, because the later ones may wait for room in the promotion queue while host
+jobs are accepted. A policy promotion at the head of the promotion context while an urgent
+one waits behind it ranks as older than every host job, so its age, which host jobs may
+have wrapped while they passed it, is not compared. Output lines carry their class,
 destination tag and line index.
 
 .. list-table::

@@ -157,9 +157,10 @@ image check.
      - O4, L3
    * - ``cold_promote_starve``
      - sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
-       reads of one and sixteen beats: every write OKAY within the watchdog's 20,000
-       cycles, the worst time printed
-     - O4
+       reads of one and sixteen beats: every write OKAY within the specification's bound
+       of 2,000 cycles plus 1,600 for every earlier write still without its B, the worst
+       time printed with its bound
+     - O4, P10
    * - ``cold_promote_many``
      - one-line writes to 16 cold pages back to back on eight IDs, twice, so more
        write-triggered promotions are waiting than the engine has slots: every write OKAY
@@ -714,6 +715,11 @@ same target.
        the promotion's fetch has returned); on lines 15, 31 and 63 the cap drops to zero
        after the promotion has started
      - O4, B1
+   * - ``cold_latency_urgent``
+     - first data per corpus while the promotion of a text page that a host write started
+       decodes (the read is issued 20 cycles after the promotion's first fetch beat), and
+       the write OKAY
+     - O4, B1, P10
    * - ``cold_latency_match4``
      - first data of a block of 4-byte matches without literals, at its first and last
        line in each block position
