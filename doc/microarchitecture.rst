@@ -930,10 +930,11 @@ first unless an urgent promotion is older, so a host job preempts a policy promo
 any cycle and the promotion resumes with its state intact. A job's age is the count of
 jobs accepted before it, taken at intake. The four jobs of a promotion all take the age of
 its first job, because the later ones may wait for room in the promotion queue while host
-jobs are accepted. A policy promotion at the head of the promotion context while an urgent
-one waits behind it ranks as older than every host job, so its age, which host jobs may
-have wrapped while they passed it, is not compared. Output lines carry their class,
-destination tag and line index.
+jobs are accepted. A promotion job counts as urgent only when the first job of its
+promotion was, and a promotion job that is not urgent ranks as older than every host job
+while ``i_promo_urgent`` is raised. Its age is then not compared, because host jobs that
+passed it as a policy job may have wrapped it. Output lines carry their class, destination
+tag and line index.
 
 .. list-table::
    :header-rows: 1

@@ -49,7 +49,9 @@ module bic_lz4_dec
   logic [SEQ_NUM_W-1:0] seq_r;
   logic [BLOCK_W-1:0] promo_jobs_r;
   logic [SEQ_NUM_W-1:0] promo_seq_r;
+  logic promo_shared_r;
   logic [SEQ_NUM_W-1:0] promo_seq;
+  dec_job_t promo_job;
   logic [CLASSES-1:0][CREDIT_W-1:0] credit_r;
 
   logic [CLASSES-1:0] job_valid;
@@ -93,7 +95,7 @@ module bic_lz4_dec
   assign job_valid[DEC_HOST] = i_host_job_valid;
   assign job_valid[DEC_PROMO] = i_promo_job_valid;
   assign job[DEC_HOST] = i_host_job;
-  assign job[DEC_PROMO] = i_promo_job;
+  assign job[DEC_PROMO] = promo_job;
   assign o_host_job_ready = job_ready[DEC_HOST];
   assign o_promo_job_ready = job_ready[DEC_PROMO];
 
@@ -107,12 +109,18 @@ module bic_lz4_dec
   end
 
   // The four jobs of a promotion share the age of its first job, so a host job accepted
-  // while the later ones wait for queue room never ranks ahead of them.
+  // while the later ones wait for queue room never ranks ahead of them. The later jobs of
+  // a policy promotion that turns urgent midway stay unmarked, because the shared age may
+  // have wrapped while host jobs passed it, and the raise puts them ahead of host jobs.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      promo_jobs_r <= '0;
+      promo_jobs_r   <= '0;
+      promo_shared_r <= 1'b0;
     end else if (job_valid[DEC_PROMO] && job_ready[DEC_PROMO]) begin
       promo_jobs_r <= promo_jobs_r + 1'b1;
+      if (promo_jobs_r == '0) begin
+        promo_shared_r <= i_promo_job.urgent;
+      end
     end
   end
 
@@ -123,6 +131,11 @@ module bic_lz4_dec
   end
 
   assign promo_seq = (promo_jobs_r == '0) ? seq_r : promo_seq_r;
+
+  always_comb begin
+    promo_job = i_promo_job;
+    promo_job.urgent = i_promo_job.urgent && (promo_jobs_r == '0 || promo_shared_r);
+  end
 
   // input slots and fetch per class
   bic_lz4_dec_fetch #(
