@@ -322,14 +322,12 @@ Ports and structure
      - Sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
        reads. A promotion took its age job by job, and its later jobs entered the
        decompressor only as room freed in the promotion queue, so host jobs accepted after
-       the write ranked ahead of them. With one promotion input slot every block also waited
-       for its own fetch. Each promotion took longer than the gap between writes, and the
-       last write waited 5,239 cycles. A policy promotion boosted by an urgent one compared
-       an age that host jobs could have wrapped.
+       the write ranked ahead of them. Each promotion took longer than the gap between
+       writes, and the last write waited 5,239 cycles. A policy promotion boosted by an
+       urgent one compared an age that host jobs could have wrapped.
      - unbounded wait
-     - The four jobs of a promotion share the age of its first job. The promotion context
-       has two input slots, so the next block is fetched while one decodes. A boosted
-       policy promotion ranks ahead of host jobs without an age compare. The bound on a
-       write that waits on a promotion is in the specification.
+     - The four jobs of a promotion share the age of its first job. A boosted policy
+       promotion ranks ahead of host jobs without an age compare. The bound on a write
+       that waits on a promotion is in the specification.
      - top: ``cold_promote_starve`` (each write against the bound), ``cold_latency_urgent``
        (cold reads during such a promotion)

@@ -467,8 +467,7 @@ of the host port, decompressor, compressor and copy unit wrappers are flattened 
 ``bic_top`` and lose their names, so the top-level row holds them along with the glue of
 ``bic_top``. ``make size`` gives a similar split in generic gates, without technology
 mapping. The run was made on the tree of this design before the W hold register of the
-host port and the second input slot of the decompressor's promotion context were added.
-The block's area is 138,036 um2.
+host port was added. The block's area is 138,036 um2.
 
 .. list-table::
    :header-rows: 1
@@ -909,9 +908,8 @@ LZ4 decompressor
 ~~~~~~~~~~~~~~~~
 
 ``bic_lz4_dec`` decodes block jobs of two classes, host and promotion. Each class has its
-own job queue, its own input RAM of two 17-beat slots (so a promotion never holds a host
-slot, and the next block of a promotion is fetched while one decodes), its own parser and
-run queue, and its own
+own job queue, its own input RAM of 17-beat slots (two for host jobs, one for promotion
+jobs, so a promotion never holds a host slot), its own parser and run queue, and its own
 1 KB history context. A job fetches its stored bytes with one memory request of up to
 17 beats from the line that holds its first byte, and starts only when its whole input is
 buffered and its class holds 16 line credits. The parser decodes up to two sequences per

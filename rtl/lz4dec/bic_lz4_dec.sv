@@ -3,7 +3,7 @@ module bic_lz4_dec
   import bic_lz4_dec_pkg::*;
 #(
     parameter int HOST_INPUT_SLOTS = 2,
-    parameter int PROMO_INPUT_SLOTS = 2,
+    parameter int PROMO_INPUT_SLOTS = 1,
     parameter int JOB_QUEUE_DEPTH = 4,
     parameter int RUN_QUEUE_DEPTH = 16,
     parameter int HOST_CREDITS = 32,
