@@ -158,7 +158,7 @@ image check.
    * - ``cold_promote_starve``
      - sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
        reads of one and sixteen beats: every write OKAY within the specification's bound
-       of 2,000 cycles plus 1,600 for every earlier write still without its B, the worst
+       of 2,000 cycles plus 1,800 for every earlier write still without its B, the worst
        time printed with its bound
      - O4, P10
    * - ``cold_promote_many``

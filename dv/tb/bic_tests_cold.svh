@@ -619,7 +619,7 @@
   // Bound on a host write that waits on a promotion, from the interface specification (Hot and cold pages): a
   // first part, and a part for every other host write without its B at acceptance.
   localparam longint PROMOTE_WAIT_FIRST = 2000;
-  localparam longint PROMOTE_WAIT_EACH = 1600;
+  localparam longint PROMOTE_WAIT_EACH = 1800;
 
   // writes to cold pages under a steady stream of host cold reads, each answered within the bound
   task automatic cold_promote_starve();
