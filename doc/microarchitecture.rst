@@ -929,9 +929,15 @@ match whose source lies more than 16 bytes back reads the history through one of
 ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
 window whose source bytes fall in banks it has not yet given to another match. The window
 ends before the first match that finds no port with its banks free. The host context goes
-first unless an urgent promotion is older, so a host job preempts a promotion at any cycle
-and the promotion resumes with its state intact. Output lines carry their class,
-destination tag and line index.
+first unless an urgent promotion is older, so a host job preempts a policy promotion at
+any cycle and the promotion resumes with its state intact. A job's age is the count of
+jobs accepted before it, taken at intake. The four jobs of a promotion all take the age of
+its first job, because the later ones may wait for room in the promotion queue while host
+jobs are accepted. A promotion job counts as urgent only when the first job of its
+promotion was, and a promotion job that is not urgent ranks as older than every host job
+while ``i_promo_urgent`` is raised. Its age is then not compared, because host jobs that
+passed it as a policy job may have wrapped it. Output lines carry their class, destination
+tag and line index.
 
 .. list-table::
    :header-rows: 1
