@@ -94,19 +94,26 @@ synth:
 synth-timing:
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(abspath scripts/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 
-# the synthesized netlist from unknown state through reset, in Icarus
+# the synthesized netlist from unknown state through reset, then host traffic checked
+# against the reference model and liblz4, in Icarus
 GL_NETLIST ?= $(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_TIMEOUT ?= 3600
+GL_DIR := $(BUILD)/gl
+GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
+  dv/tests/cases/corpus_gen.c
 
 gl:
 	@if [ ! -f $(GL_NETLIST) ]; then echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; fi
-	mkdir -p $(BUILD)/gl
-	iverilog -g2012 -o $(BUILD)/gl/bic_gl.vvp -s bic_gl_tb dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
-	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(BUILD)/gl/compile.log 2>&1 || \
-	  { tail -20 $(BUILD)/gl/compile.log; exit 1; }
-	timeout $(GL_TIMEOUT) vvp -n $(BUILD)/gl/bic_gl.vvp | tee $(BUILD)/gl/gl.log
-	grep -q "^GL PASS" $(BUILD)/gl/gl.log
+	mkdir -p $(GL_DIR)/files
+	$(CC) -O2 -std=gnu11 -Wall -Wextra -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
+	  -Idv/tests/cases -o $(GL_DIR)/bic_gl_gen dv/gl/bic_gl_gen.c $(GL_MODEL) -llz4 -lm
+	$(GL_DIR)/bic_gl_gen $(GL_DIR)/files
+	iverilog -g2012 -o $(GL_DIR)/bic_gl.vvp -s bic_gl_tb dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
+	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(GL_DIR)/compile.log 2>&1 || \
+	  { tail -20 $(GL_DIR)/compile.log; exit 1; }
+	timeout $(GL_TIMEOUT) vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files | tee $(GL_DIR)/gl.log
+	grep -q "^GL PASS" $(GL_DIR)/gl.log
 
 pnr:
 	mkdir -p $(SYN_DIR)
