@@ -115,9 +115,22 @@ gl:
 	timeout $(GL_TIMEOUT) vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files | tee $(GL_DIR)/gl.log
 	grep -q "^GL PASS" $(GL_DIR)/gl.log
 
+# Layout goes unit by unit, because the block is far past the 40,000 cells at which the
+# stock flow takes a block whole. The host port, metadata cache, allocator, policy unit and
+# both LZ4 units are each past 40,000 cells and need reduced parameters or their own
+# sub-units, which the design does not offer yet, so they are not in the default list.
+PNR_UNITS ?= bic_csr bic_mig_copy bic_migrate bic_mem_port
+PNR_DIR := $(abspath $(BUILD)/pnr)
+
+# every unit is laid out even when one fails, then the report fails on any miss
 pnr:
-	mkdir -p $(SYN_DIR)
-	$(MAKE) $(FLOW_ARGS)
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  args="-C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR)/$$unit DESIGN_NAME=$$unit"; \
+	  $(MAKE) $$args && \
+	  $(MAKE) $$args run RUN_SCRIPT=$(abspath scripts/pnr_corners.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
+	done; \
+	bash scripts/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) && exit $$status
 
 clean:
 	rm -rf $(BUILD)
