@@ -10,6 +10,14 @@ MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 export TMPDIR := /tmp
 export FLOW_HOME ?= /opt/orfs/flow
 
+# Verilator's C++ goes through ccache, so a planted-fault copy, which differs from the test
+# build in one line, compiles only the files that line reaches
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 

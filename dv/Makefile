@@ -44,6 +44,11 @@ VFLAGS += --coverage-line --coverage-user
 COVERAGE_ARG = +verilator+coverage+file+$(LOGS)/$*.dat
 # a coverage build simulates several times slower, so it gets a longer wall-clock limit
 TEST_TIMEOUT = 900
+else
+# Every generated file is its own compile unit, so a planted-fault copy of the tree recompiles
+# through ccache only the files that its line reaches. The test build itself compiles about a
+# third longer for it.
+VFLAGS += --output-groups 0
 endif
 
 # test list lines hold a name and a seed, and each run logs to name.seed.log
