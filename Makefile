@@ -83,8 +83,10 @@ coverage:
 	bash scripts/coverage.sh $(COV_BUILD)/dv/logs
 
 # bounded SymbiYosys proofs and the same properties as concurrent assertions in Verilator
+FORMAL_JOBS ?= 4
+
 formal:
-	$(MAKE) -C dv/formal formal
+	$(MAKE) -C dv/formal -j$(FORMAL_JOBS) formal
 
 formal-sim:
 	$(MAKE) -C dv/formal formal-sim

@@ -24,30 +24,33 @@ VFLAGS := --binary --timing --assert -j 4 --x-assign unique --x-initial unique -
 
 SIMS := $(BUILD)/sim_alloc/Vbic_alloc_formal_tb $(BUILD)/sim_host/Vbic_host_order_formal_tb
 
-.PHONY: formal proofs formal-sim clean
+.PHONY: formal proofs formal-sim clean FORCE
 
 formal: proofs formal-sim
 
-# every task must end in PASS; a failed, undecided or timed-out run fails the target
-proofs:
+RUNS := $(foreach proof,$(PROOFS),$(foreach task,$(TASKS),$(proof).$(task)))
+
+# every task must end in PASS; a failed, undecided or timed-out run fails the target. The
+# tasks use one core each and can run side by side (make -j).
+proofs: $(RUNS:%=$(BUILD)/%.result)
+	@cat $^ > $(BUILD)/summary.txt
+	@cat $(BUILD)/summary.txt
+	@! grep -q '^[a-z_]* *[a-z]* *FAIL ' $(BUILD)/summary.txt
+
+$(BUILD)/%.result: FORCE
 	@mkdir -p $(BUILD)
-	@rm -f $(BUILD)/summary.txt
-	@status=0; \
-	for proof in $(PROOFS); do \
-		for task in $(TASKS); do \
-			dir=$(BUILD)/$${proof}_$${task}; \
-			start=$$(date +%s); \
-			if timeout $(PROOF_TIMEOUT) sby -f $$proof.sby -d $$dir $$task > $$dir.log 2>&1; then \
-				result=PASS; \
-			else \
-				result=FAIL; status=1; \
-			fi; \
-			end=$$(date +%s); \
-			printf '%-16s %-6s %-5s %6d s\n' $$proof $$task $$result $$((end - start)) | tee -a $(BUILD)/summary.txt; \
-			grep -E 'summary: .*(failed|reached|unreached|assert)' $$dir.log | sed 's/^.*summary: /    /' || true; \
-		done; \
-	done; \
-	exit $$status
+	@proof=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); dir=$(BUILD)/$${proof}_$${task}; \
+	start=$$(date +%s); \
+	if timeout $(PROOF_TIMEOUT) sby -f $$proof.sby -d $$dir $$task > $$dir.log 2>&1; then \
+		result=PASS; \
+	else \
+		result=FAIL; \
+	fi; \
+	end=$$(date +%s); \
+	{ printf '%-16s %-6s %-5s %6d s\n' $$proof $$task $$result $$((end - start)); \
+	grep -E 'summary: .*(failed|reached|unreached|assert)' $$dir.log | sed 's/^.*summary: /    /' || true; } > $@
+
+FORCE:
 
 $(BUILD)/sim_alloc/Vbic_alloc_formal_tb: $(ALLOC_SRC)
 	@mkdir -p $(dir $@)
