@@ -767,6 +767,57 @@ Unit tests
        classes with issue allowed half the time, then migration sources only with issue
        allowed 15% of the time
 
+Gate-level test
+---------------
+
+``make gl`` runs the netlist of ``make synth SYNTH_HIERARCHICAL=1`` with the ASAP7 cell
+models and the macro models of ``dv/macros`` in Icarus Verilog 13. Icarus has no DPI, so
+a C program (``dv/gl/bic_gl_gen.c``) built from the reference model, the corpus generator
+and liblz4 first writes the inputs and expected values of the test to ``build/gl/files``,
+and the testbench reads them with ``$readmemh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dram.hex``
+     - DRAM image before INIT: the seeded background of the model's DRAM and the extent
+       of one cold page
+   * - ``meta.hex``
+     - metadata line of the cold page, placed in the DRAM model once INIT has cleared the
+       region
+   * - ``apb.hex``
+     - register writes and polls: layout of 256 host pages, 16 frames and 4 extents per
+       class with migrations held off, INIT, ``CTRL.ENABLE``
+   * - ``ops.hex``
+     - host bursts with their expected response
+   * - ``beats.hex``
+     - write data and strobes, and expected read data with the bytes to compare
+
+The netlist starts from unknown state and holds reset for 16 cycles. Every READY, VALID,
+``o_host_rlast``, ``o_mem_wlast``, ``o_irq`` and the APB ``pready`` and ``pslverr`` must be
+known from the first reset edge to the end of the run, and every READY, VALID, ``o_irq``
+and ``pready`` must be low during reset. The ``ID`` register is read in the first cycle
+after reset, and 64 idle cycles follow.
+
+The block is then configured and initialized, and the host sends one burst at a time:
+
+#. a read of a page never written, which must return zeros;
+#. a first write to that kind of page, which fills a frame with zeros, then a 4-beat
+   write and a write with a partial strobe to the same page;
+#. a 16-beat read over written and zero-filled lines, and writes and a read at the end
+   of a second page;
+#. reads of a text page packed by liblz4 into a 3 KB extent, one line of block 2 first,
+   then every block as one 16-beat burst;
+#. the hot lines again.
+
+The memory model answers reads in order 26 cycles after AR, applies writes with their
+strobes and checks burst type, size and WLAST. Every response ID, RESP and RLAST and
+every compared byte must match the files. The same testbench passes on the RTL in
+Verilator 5.052 in 1,551 cycles, 1,288 of them in the traffic phase. It has not yet run on
+the netlist of this tree in Icarus.
+
 Coverage
 --------
 
