@@ -265,6 +265,7 @@ module bic_gl_tb;
       if (mem_arvalid === 1'b1) begin
         if (mem_arsize !== 3'd6 || mem_arburst !== 2'd1) fail($sformatf("memory AR size %0d burst %0d", mem_arsize,
                                                                          mem_arburst));
+        if (^{mem_arid, mem_araddr, mem_arlen} === 1'bx) fail("memory AR with unknown ID, address or length");
         ar_id[ar_tail%QUEUE_DEPTH] = mem_arid;
         ar_addr[ar_tail%QUEUE_DEPTH] = mem_araddr;
         ar_len[ar_tail%QUEUE_DEPTH] = mem_arlen;
@@ -274,6 +275,7 @@ module bic_gl_tb;
       if (mem_awvalid === 1'b1) begin
         if (mem_awsize !== 3'd6 || mem_awburst !== 2'd1) fail($sformatf("memory AW size %0d burst %0d", mem_awsize,
                                                                          mem_awburst));
+        if (^{mem_awid, mem_awaddr, mem_awlen} === 1'bx) fail("memory AW with unknown ID, address or length");
         aw_id[aw_tail%QUEUE_DEPTH] = mem_awid;
         aw_addr[aw_tail%QUEUE_DEPTH] = mem_awaddr;
         aw_len[aw_tail%QUEUE_DEPTH] = mem_awlen;
@@ -285,6 +287,7 @@ module bic_gl_tb;
         if (aw_head == aw_tail) begin
           fail("memory W beat before its AW");
         end else begin
+          if (^mem_wstrb === 1'bx) fail("memory W beat with unknown strobe");
           w_index = line_index(aw_addr[aw_head%QUEUE_DEPTH], w_beat);
           for (int i = 0; i < STRB_W; i++) begin
             if (mem_wstrb[i]) dram[w_index][8*i+:8] = mem_wdata[8*i+:8];
