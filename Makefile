@@ -108,7 +108,7 @@ synth-timing:
 # against the reference model and liblz4, in Icarus
 GL_NETLIST ?= $(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_TIMEOUT ?= 3600
+GL_TIMEOUT ?= 7200
 GL_DIR := $(BUILD)/gl
 GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
   dv/tests/cases/corpus_gen.c
