@@ -376,6 +376,17 @@ module bic_gl_tb;
   logic [STRB_W+DATA_W-1:0] beats[BEAT_DEPTH];
   int next_beat = 0;
 
+  // a missing file would leave its memory at X, or at zero in a two-state simulator
+  function automatic bit readable(input string name);
+    int file = $fopen({dir, "/", name}, "r");
+    if (file == 0) begin
+      fail($sformatf("%s/%s cannot be read", dir, name));
+      return 1'b0;
+    end
+    $fclose(file);
+    return 1'b1;
+  endfunction
+
   task automatic run_script();
     logic [APB_DATA_W-1:0] value;
     logic [3:0] kind;
@@ -398,7 +409,7 @@ module bic_gl_tb;
         if ((value & mask) !== data) fail($sformatf("register %h reads %h, expected %h under mask %h", addr, value,
                                                     data, mask));
       end else if (kind === 4'(APB_LOAD_META)) begin
-        $readmemh({dir, "/meta.hex"}, dram);
+        if (readable("meta.hex")) $readmemh({dir, "/meta.hex"}, dram);
       end else begin
         fail($sformatf("script entry %0d unreadable", i));
         return;
@@ -540,10 +551,10 @@ module bic_gl_tb;
 
     traffic = $value$plusargs("gl_dir=%s", dir);
     if (traffic) begin
-      $readmemh({dir, "/dram.hex"}, dram);
-      $readmemh({dir, "/apb.hex"}, script);
-      $readmemh({dir, "/ops.hex"}, ops);
-      $readmemh({dir, "/beats.hex"}, beats);
+      if (readable("dram.hex")) $readmemh({dir, "/dram.hex"}, dram);
+      if (readable("apb.hex")) $readmemh({dir, "/apb.hex"}, script);
+      if (readable("ops.hex")) $readmemh({dir, "/ops.hex"}, ops);
+      if (readable("beats.hex")) $readmemh({dir, "/beats.hex"}, beats);
     end
 
     @(posedge clk);
@@ -568,6 +579,7 @@ module bic_gl_tb;
       start = cycle;
       if (errors == 0) run_ops();
       $display("traffic in %0d cycles, %0d beats checked", cycle - start, next_beat);
+      if (next_beat == 0) fail("no host operation ran");
     end else if (!traffic) begin
       fail("no traffic files given (+gl_dir)");
     end
