@@ -10,6 +10,14 @@ MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 export TMPDIR := /tmp
 export FLOW_HOME ?= /opt/orfs/flow
 
+# Verilator's C++ goes through ccache, so a planted-fault copy, which differs from the test
+# build in one line, compiles only the files that line reaches
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
@@ -75,8 +83,10 @@ coverage:
 	bash scripts/coverage.sh $(COV_BUILD)/dv/logs
 
 # bounded SymbiYosys proofs and the same properties as concurrent assertions in Verilator
+FORMAL_JOBS ?= 4
+
 formal:
-	$(MAKE) -C dv/formal formal
+	$(MAKE) -C dv/formal -j$(FORMAL_JOBS) formal
 
 formal-sim:
 	$(MAKE) -C dv/formal formal-sim
@@ -94,23 +104,43 @@ synth:
 synth-timing:
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(abspath scripts/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 
-# the synthesized netlist from unknown state through reset, in Icarus
+# the synthesized netlist from unknown state through reset, then host traffic checked
+# against the reference model and liblz4, in Icarus
 GL_NETLIST ?= $(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_TIMEOUT ?= 3600
+GL_TIMEOUT ?= 7200
+GL_DIR := $(BUILD)/gl
+GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
+  dv/tests/cases/corpus_gen.c
 
 gl:
 	@if [ ! -f $(GL_NETLIST) ]; then echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; fi
-	mkdir -p $(BUILD)/gl
-	iverilog -g2012 -o $(BUILD)/gl/bic_gl.vvp -s bic_gl_tb dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
-	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(BUILD)/gl/compile.log 2>&1 || \
-	  { tail -20 $(BUILD)/gl/compile.log; exit 1; }
-	timeout $(GL_TIMEOUT) vvp -n $(BUILD)/gl/bic_gl.vvp | tee $(BUILD)/gl/gl.log
-	grep -q "^GL PASS" $(BUILD)/gl/gl.log
+	mkdir -p $(GL_DIR)/files
+	$(CC) -O2 -std=gnu11 -Wall -Wextra -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
+	  -Idv/tests/cases -o $(GL_DIR)/bic_gl_gen dv/gl/bic_gl_gen.c $(GL_MODEL) -llz4 -lm
+	$(GL_DIR)/bic_gl_gen $(GL_DIR)/files
+	iverilog -g2012 -o $(GL_DIR)/bic_gl.vvp -s bic_gl_tb dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
+	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(GL_DIR)/compile.log 2>&1 || \
+	  { tail -20 $(GL_DIR)/compile.log; exit 1; }
+	timeout $(GL_TIMEOUT) vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files | tee $(GL_DIR)/gl.log
+	grep -q "^GL PASS" $(GL_DIR)/gl.log
 
+# Layout goes unit by unit, because the block is far past the 40,000 cells at which the
+# stock flow takes a block whole. The host port, metadata cache, allocator, policy unit and
+# both LZ4 units are each past 40,000 cells and need reduced parameters or their own
+# sub-units, which the design does not offer yet, so they are not in the default list.
+PNR_UNITS ?= bic_csr bic_mig_copy bic_migrate bic_mem_port
+PNR_DIR := $(abspath $(BUILD)/pnr)
+
+# every unit is laid out even when one fails, then the report fails on any miss
 pnr:
-	mkdir -p $(SYN_DIR)
-	$(MAKE) $(FLOW_ARGS)
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  args="-C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR)/$$unit DESIGN_NAME=$$unit"; \
+	  $(MAKE) $$args && \
+	  $(MAKE) $$args run RUN_SCRIPT=$(abspath scripts/pnr_corners.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
+	done; \
+	bash scripts/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) && exit $$status
 
 clean:
 	rm -rf $(BUILD)
