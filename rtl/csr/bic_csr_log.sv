@@ -46,6 +46,7 @@ module bic_csr_log
   err_rec_t                  last_r;
   logic     [    STAT_W-1:0] stat_r         [STATS];
   logic     [ STAT_HI_W-1:0] shadow_r;
+  logic     [ STAT_HI_W-1:0] setup_high_r;
   logic     [STAT_IDX_W-1:0] shadow_index_r;
   logic                      shadow_valid_r;
 
@@ -160,7 +161,13 @@ module bic_csr_log
     end
   end
 
-  // reading a low word holds the high bits of that counter for the next high read
+  // reading a low word holds the high bits of that counter for the next high read. The low
+  // word is sampled in the setup phase, so the high bits are taken from that cycle as well, to
+  // avoid pairing them with a carry out of the low word in the access phase.
+  always_ff @(posedge i_clk) begin
+    setup_high_r <= stat_selected[STAT_W-1:APB_DATA_W];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_valid_r <= 1'b0;
@@ -169,7 +176,7 @@ module bic_csr_log
     end else if (i_read && stat_hit && !stat_high) begin
       shadow_valid_r <= 1'b1;
       shadow_index_r <= stat_index;
-      shadow_r       <= stat_selected[STAT_W-1:APB_DATA_W];
+      shadow_r       <= setup_high_r;
     end else if (stat_clear) begin
       shadow_valid_r <= 1'b0;
     end
