@@ -333,3 +333,21 @@ Ports and structure
      - Only a read of the waiting write's page, or any read while that write is to be
        rejected, is held. Other reads go in at once.
      - top: ``perf_write_tags_full`` (rates printed), ``rw_collide``, ``full_tags``
+   * - P12
+     - Statistics counter 14 counted every refused allocation request, including those of
+       policy promotions that lost their frames to other allocations after admission. The
+       count depended on the policy's timing, so the testbench could not check it against
+       the refused host writes.
+     - wrong count
+     - Only refusals of zero-page fills and write-triggered promotions are counted, one
+       for each refused fill or promotion.
+     - top: ``frame_exhaust``, ``cold_promote_reserve``, ``stress_mixed`` (no refused
+       write, so the counter must stay at zero)
+   * - P13
+     - A read of ``STAT_LO(n)`` returns the low word as it was in the setup phase, but the
+       high bits were latched for ``STAT_HI(n)`` in the access phase. An increment in the
+       setup phase that carries out of the low word gave a 48-bit value 2^32 too high.
+     - wrong value
+     - The high bits latched at the access phase are taken from the setup phase as well.
+     - not tested; a carry out of the low word needs 2^32 events
+

@@ -392,6 +392,17 @@ scanner reads its line. The visits stop while every cycle brings a request, so u
 host load a dirty entry may stay unseen. Two writes of one entry are never in flight at
 once.
 
+Policy promotions are started while ``CTRL.ENABLE`` is set, the block is not in the fatal
+state, the cap is not zero and more frames are free than both ``FRAME_RESERVE`` and
+``FRAME_LOW_WM``. The frame request of a policy promotion is refused when the free frames
+are at or below the higher of the two, which happens when other allocations have taken
+frames since it was started. A demotion first takes a 3 KB extent, and that request is
+refused only when no 3 KB extent is free. Once the page is compressed, the demotion asks for
+an extent of the class that fits, and when that class has none free the page is stored in
+the 3 KB extent it already holds. A refused policy migration ends without an error record and
+leaves the page as it was. No other allocation request is refused. A request to a pool whose
+free items are all in its DRAM stack waits for a refill and is not refused.
+
 Memory traffic of policy migrations (migration class) is limited by the bandwidth cap.
 Every ``CAP_INTERVAL`` cycles the block adds ``CAP.BEATS`` tokens, at most 128 at a time,
 to a bucket that holds at most 128, and a migration-class burst of ``n`` beats is issued
@@ -425,7 +436,9 @@ error) and leaves ``STATUS.INITIALIZED`` clear when any of these holds:
 
 ``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set and no command is busy.
 A write that sets it at another time is ignored and logged (cause ``CMD_REFUSED``). While ENABLE is clear, every new host request is rejected
-with SLVERR, requests already accepted finish, and no migration is started.
+with SLVERR, requests already accepted finish, and no migration is started. Migrations in
+flight when ENABLE is cleared finish as well, so ``STATUS.IDLE`` is set only once they
+have ended.
 
 FLUSH writes every dirty metadata entry back to DRAM and spills every cached free pointer to
 its stack. It is accepted under the same conditions as INIT, and only after an INIT has
@@ -434,6 +447,13 @@ block idle, DRAM holds the whole metadata and free-list state as laid out above.
 written while another is busy is refused as well. A command
 that is not accepted is ignored, counted and logged (cause ``CMD_REFUSED``). Completion of
 INIT or FLUSH sets ``IRQ_STATUS.CMD_DONE``.
+
+A command is judged by the state of the block in the cycle of its APB access phase. It is
+refused when that cycle comes before the last response of an outstanding memory transfer
+(its B or last R beat) or is the cycle of that response. The block becomes idle a few
+cycles after that response, and whether a command written in those cycles is accepted is
+free. A command written after ``STATUS.IDLE`` was read as set is refused if a host request
+arrived in between, even one that is rejected.
 
 The block is idle when no host request is outstanding, no migration is in flight and no
 memory transfer is outstanding.
@@ -451,6 +471,13 @@ response beat queued after the fatal state began, with zero read data and no rec
 their own. Beats already in the output queues (at most three R beats and one B) are sent
 as they were. Only INIT leaves the fatal state, which is cleared when INIT is accepted,
 whether or not the INIT then succeeds.
+
+A migration in flight when the fatal state begins that has not yet asked for its frame or
+extent ends without one, and a write waiting on it gets SLVERR with cause
+``FATAL_STATE``. A migration past that point finishes and writes the metadata entry, which
+changes no host data. A write-back or spill error during FLUSH enters the fatal state, and
+the FLUSH still runs to its end and sets ``IRQ_STATUS.CMD_DONE``, after which DRAM holds
+no defined image.
 
 Reset
 -----
@@ -472,7 +499,14 @@ Every register is 32 bits wide. Fields not listed read as zero and ignore writes
 ``PSTRB`` is honoured per byte. The layout registers (``HOST_PAGES``, ``DRAM_PAGES``,
 ``META_BASE``, ``POOL_BASE``, ``POOL_COUNT`` and ``STACK_BASE``) take writes only while
 ``CTRL.ENABLE`` is clear and no command is busy, and ignore them otherwise. A write to a
-read-only register is ignored without an error. Access
+read-only register is ignored without an error. The run-time registers (``FRAME_RESERVE``,
+the watermarks, ``EPOCH_LEN``, ``THRESH``, ``CAP`` and ``CAP_INTERVAL``) can be written at
+any time. A new value applies to decisions made after the write's access phase, and the
+cycle from which each unit uses it is free. A migration already started is not judged again
+against it, except that its allocation request is judged when it is made. A read returns
+the value of the register in the cycle of its setup phase, before any update made in that
+cycle. ``FREE_COUNT``, ``STACK_DEPTH``, ``BUMP`` and ``CACHED`` are read one at a time, so
+they satisfy the free count formula with one another only while the block is idle. Access
 types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to start, reads
 0) and W1C (write 1 to clear).
 
@@ -528,7 +562,8 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - 0
    * - 0x024
      - ``FRAME_LOW_WM``
-     - 27:0 free frames below which demotions start and policy promotions stop
+     - 27:0 free frames below which demotions start, and at or below which policy
+       promotions stop
      - RW
      - 0
    * - 0x028
@@ -651,7 +686,9 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
 
 ``OVERFLOW`` is set when errors arrive that would take the count past 0xFFFF. When several errors
 arrive in one cycle, all are counted, and the one from the lowest-numbered source is
-recorded. The error address is the host byte address of the request where there is one
+recorded. The host AXI front end logs its rejections one per cycle in acceptance order, so
+when a write and a read are rejected in one cycle the write's record comes first. The error
+address is the host byte address of the request where there is one
 (for a request answered after acceptance, the address of the first line of its line
 range, and for a request rejected at acceptance its AxADDR as given), and otherwise the DRAM
 byte address concerned (zero-extended). A record of the metadata cache made at a fill
@@ -781,8 +818,9 @@ Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit
    * - 12, 13
      - demotions aborted by a host write, migrations aborted by an error
    * - 14
-     - allocation requests refused by the space allocator, for zero-page fills and for
-       migrations alike, including policy migrations that end without an error record
+     - zero-page fills and promotions started by host writes whose frame request is
+       refused, one for each refused fill or promotion however many writes it answers with
+       SLVERR (refusals of policy migrations are not counted)
    * - 15
      - 64-byte lines of page data read by the compressor (64 per page)
    * - 16
@@ -822,11 +860,25 @@ The following cases have a defined outcome.
    * - writes to different lines of one zero or cold page, back to back
      - exactly one migration of the page is started, every write takes effect
    * - a read of a page whose zero-page fill or promotion is in progress
-     - served from the old location (zeros or the compressed data)
+     - served from the old location (zeros or the compressed data), except that a read
+       whose line range overlaps that of an earlier write waiting on the migration waits
+       for that write and is then served from the new frame
    * - a write to a page whose zero-page fill or promotion is in progress
      - waits for the migration and is then performed on the new frame
+   * - a read of a page being demoted
+     - served from the frame until the demotion writes the metadata entry and from the
+       page's new location after it, and the demotion goes on (counter 12 counts writes
+       only)
    * - a write to a page being demoted
      - performed on the frame, the demotion is abandoned and the page stays hot
+   * - frame requests of several fills or promotions in flight together
+     - decided one at a time, each against the free count that the earlier grants and
+       releases left, in an order that is free, so where frames run out it is free which
+       of two writes in flight together gets SLVERR
+   * - a frame or extent released by a migration and a request for one
+     - the item counts as free, in ``FREE_COUNT`` and for the refusal rules alike, from
+       a cycle after the releasing migration has written the metadata entry, and the
+       choice of that cycle is free
    * - INIT or FLUSH while host traffic or migrations are in flight
      - refused and logged, nothing changes
    * - a host request while ENABLE is clear
