@@ -283,7 +283,9 @@ and an allocation reads the top item through a row select and a 16:1 item select
 slot decodes its own write enable from the free and refill commands. A pool spills a line
 at 24 cached pointers and refills below 8. Each pool has one line operation in flight, and
 a spill holds the pool until its B, so a refill can never read a line before its spill has
-landed. Items never allocated come from a bump index.
+landed. Items never allocated come from a bump index. A refused request is answered in the
+next cycle without a pointer. Only refusals of zero-page fills and write-triggered promotions
+are counted in statistics counter 14, because the others depend on the policy's timing.
 
 Migration engine
 ----------------
