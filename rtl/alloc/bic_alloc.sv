@@ -77,7 +77,6 @@ module bic_alloc
   logic                                        rsp_valid_r;
   logic                                        rsp_ok_r;
   logic     [       PTR_W-1:0]                 rsp_ptr_r;
-  logic                                        host_refuse;
   logic                                        fail_r;
 
   // line operations, selected in one cycle and issued in the next
@@ -183,16 +182,13 @@ module bic_alloc
 
   assign o_free_ready = i_rst_n && !i_init && !flush_r && free_ready[i_free_pool];
 
-  // only refusals answered to host writes are counted, because the policy ones depend on timing
-  assign host_refuse = alloc_accept && refuse && ((i_alloc_kind == ALLOC_ZFILL) || (i_alloc_kind == ALLOC_HOST));
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
       fail_r      <= 1'b0;
     end else begin
       rsp_valid_r <= alloc_accept;
-      fail_r      <= host_refuse;
+      fail_r      <= alloc_accept && refuse && (i_alloc_kind inside {ALLOC_ZFILL, ALLOC_HOST});
     end
   end
 
