@@ -448,15 +448,16 @@ written while another is busy is refused as well. A command
 that is not accepted is ignored, counted and logged (cause ``CMD_REFUSED``). Completion of
 INIT or FLUSH sets ``IRQ_STATUS.CMD_DONE``.
 
+The block is idle when no host request is outstanding, no migration is in flight and no
+memory transfer is outstanding.
+
 A command is judged by the state of the block in the cycle of its APB access phase. It is
 refused when that cycle comes before the last response of an outstanding memory transfer
 (its B or last R beat) or is the cycle of that response. The block becomes idle a few
 cycles after that response, and whether a command written in those cycles is accepted is
-free. A command written after ``STATUS.IDLE`` was read as set is refused if a host request
-arrived in between, even one that is rejected.
-
-The block is idle when no host request is outstanding, no migration is in flight and no
-memory transfer is outstanding.
+free. A read of ``STATUS`` returns the state of its setup phase, so a command written after
+``STATUS.IDLE`` was read as set is still refused if a host request arrived in between, even
+one that is rejected.
 
 Fatal state
 -----------
