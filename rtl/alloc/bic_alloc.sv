@@ -188,7 +188,7 @@ module bic_alloc
       fail_r      <= 1'b0;
     end else begin
       rsp_valid_r <= alloc_accept;
-      fail_r      <= alloc_accept && refuse;
+      fail_r      <= alloc_accept && refuse && (i_alloc_kind inside {ALLOC_ZFILL, ALLOC_HOST});
     end
   end
 
