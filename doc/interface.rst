@@ -654,7 +654,7 @@ byte address concerned (zero-extended). A record of the metadata cache made at a
 (``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0. A
 ``FATAL_WB`` record carries the DRAM address of the metadata line and ID 0.
 The sources are numbered, lowest first: the host AXI front end, the request pipeline, the
-metadata cache, the allocator, the migration engine, the LZ4 units, and the register block's
+metadata cache, the allocator, the migration engine, and the register block's
 own records (a refused command or ``CTRL.ENABLE`` setting before an INIT failure). The ID
 is the host AXI ID of the request where there is one, and otherwise zero, with these exceptions. A
 ``CMD_REFUSED`` record carries in its ID bit 0 for INIT, bit 1 for FLUSH and bit 2 for a

@@ -326,7 +326,7 @@ package bic_pkg;
     logic [ERR_ID_W-1:0]    id;
   } err_rec_t;
 
-  localparam int ERR_SRCS = 6;
+  localparam int ERR_SRCS = 5;
 
   // register map, byte offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

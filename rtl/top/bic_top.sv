@@ -89,7 +89,6 @@ module bic_top
   localparam int ERR_META_SRC = 2;
   localparam int ERR_ALLOC_SRC = 3;
   localparam int ERR_MIG_SRC = 4;
-  localparam int ERR_LZ4_SRC = 5;
   localparam int DEC_HOST_CREDITS = 32;
 
   cfg_t                                cfg;
@@ -418,10 +417,6 @@ module bic_top
     .o_alloc_err       (err[ERR_ALLOC_SRC]),
     .o_stat            (tier_stat)
   );
-
-  // decoder errors are logged by the host port and the migration engine
-  assign err_valid[ERR_LZ4_SRC] = 1'b0;
-  assign err[ERR_LZ4_SRC]       = '0;
 
   // memory port and arbiter
   bic_mem_port u_mem_port (
