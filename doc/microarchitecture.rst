@@ -234,8 +234,8 @@ class always goes first, and round robin applies within a class. The migration c
 limited by a token bucket of 128 tokens, except while the cap is zero. Each direction has 64 IDs with registered lowest
 and highest free IDs. A request that crosses a 4 KB DRAM boundary takes two IDs and goes
 out as two bursts, and its sources see one request. The arbiter, the ID pool, the second
-part of a split request and the per-ID table are in ``bic_mem_split``, which both
-directions use. W beats follow AW order through a queue of granted sources. The R and B
+part of a split request, the per-ID table and the address channel's skid buffer are in
+``bic_mem_split``, which both directions use. W beats follow AW order through a queue of granted sources. The R and B
 inputs only address the ID table and load the broadcast registers, so no memory input
 reaches an output in the same cycle. ``o_mem_wlast`` is masked with ``o_mem_wvalid``
 because the W payload registers have no reset.

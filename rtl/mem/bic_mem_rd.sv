@@ -34,13 +34,6 @@ module bic_mem_rd
 );
 
   localparam int BASE_W = LINE_W + 1;
-  localparam int AR_W = MEM_ID_W + MEM_ADDR_W + AXI_LEN_W;
-
-  typedef struct packed {
-    logic [MEM_ID_W-1:0]   id;
-    logic [MEM_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0]  len;
-  } ar_t;
 
   // grant
   logic                                           grant_valid;
@@ -50,12 +43,6 @@ module bic_mem_rd
   logic         [       MEM_ID_W-1:0]             id_b;
   logic         [      MEM_READS-1:0]             busy;
   logic                                           split_valid;
-
-  // address channel
-  logic                                           ar_ready;
-  logic                                           ar_push;
-  ar_t                                            ar_in;
-  ar_t                                            ar_out;
 
   // id table
   logic         [      MEM_READS-1:0][BASE_W-1:0] base_r;
@@ -71,6 +58,8 @@ module bic_mem_rd
   /* verilator lint_off UNUSEDSIGNAL */
   // a read part ends on its own RLAST, and the R path needs no source of a push
   logic         [$clog2(RD_SRCS)-1:0]             grant_index;
+  logic                                           push;
+  logic         [      AXI_LEN_W-1:0]             push_len;
   logic         [          SRC_W-1:0]             push_src;
   logic                                           push_mig;
   logic                                           beat_split;
@@ -95,11 +84,15 @@ module bic_mem_rd
       .i_unlimited  (i_unlimited),
       .o_take_tokens(o_take_tokens),
       .o_take_len   (o_take_len),
-      .i_push_ready (ar_ready),
-      .o_push       (ar_push),
-      .o_push_id    (ar_in.id),
-      .o_push_addr  (ar_in.addr),
-      .o_push_len   (ar_in.len),
+      .o_mem_avalid (o_mem_arvalid),
+      .i_mem_aready (i_mem_arready),
+      .o_mem_aid    (o_mem_arid),
+      .o_mem_aaddr  (o_mem_araddr),
+      .o_mem_alen   (o_mem_arlen),
+      .o_mem_asize  (o_mem_arsize),
+      .o_mem_aburst (o_mem_arburst),
+      .o_push       (push),
+      .o_push_len   (push_len),
       .o_push_src   (push_src),
       .o_push_mig   (push_mig),
       .o_split_valid(split_valid),
@@ -120,25 +113,6 @@ module bic_mem_rd
       .o_end_mig    (beat_mig),
       .o_busy       (busy)
   );
-
-  bic_skid #(
-      .WIDTH(AR_W)
-  ) u_ar_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ar_push),
-      .o_ready(ar_ready),
-      .i_data (ar_in),
-      .o_valid(o_mem_arvalid),
-      .i_ready(i_mem_arready),
-      .o_data (ar_out)
-  );
-
-  assign o_mem_arid    = ar_out.id;
-  assign o_mem_araddr  = ar_out.addr;
-  assign o_mem_arlen   = ar_out.len;
-  assign o_mem_arsize  = AXI_SIZE_FULL;
-  assign o_mem_arburst = AXI_BURST_INCR;
 
   // read data, a request is complete when the last beat of both its parts has arrived
   assign o_mem_rready = rready_r;
@@ -199,11 +173,6 @@ module bic_mem_rd
   assign o_idle     = (busy == '0) && !split_valid && !o_mem_arvalid && !rd_valid_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_arvalid && !i_mem_arready |=> o_mem_arvalid && $stable(
-      ar_out
-  ))
-  else $error("bic_mem_rd: AR changed while stalled");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat && !i_mem_rlast |-> count_r[i_mem_rid] != '1)
   else $error("bic_mem_rd: burst longer than one page");
 

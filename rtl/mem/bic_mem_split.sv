@@ -5,43 +5,54 @@ module bic_mem_split
     parameter int IDS     = 64,
     parameter int TOKEN_W = 8
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic     [         N-1:0] i_req_valid,
-    input  mem_req_t [         N-1:0] i_req,
-    output logic     [         N-1:0] o_req_ready,
-    input  logic     [   TOKEN_W-1:0] i_tokens,
-    input  logic                      i_token_turn,
-    input  logic                      i_unlimited,
-    output logic                      o_take_tokens,
-    output logic     [ AXI_LEN_W-1:0] o_take_len,
-    input  logic                      i_push_ready,
-    output logic                      o_push,
-    output logic     [  MEM_ID_W-1:0] o_push_id,
-    output logic     [MEM_ADDR_W-1:0] o_push_addr,
-    output logic     [ AXI_LEN_W-1:0] o_push_len,
-    output logic     [     SRC_W-1:0] o_push_src,
-    output logic                      o_push_mig,
-    output logic                      o_split_valid,
-    output logic                      o_grant_valid,
-    output logic     [ $clog2(N)-1:0] o_grant_index,
-    output logic                      o_grant_cross,
-    output logic     [    LINE_W-1:0] o_grant_line,
-    output logic     [  MEM_ID_W-1:0] o_id_a,
-    output logic     [  MEM_ID_W-1:0] o_id_b,
-    input  logic                      i_end_valid,
-    input  logic                      i_end_last,
-    input  logic     [  MEM_ID_W-1:0] i_end_id,
-    output logic                      o_end_request,
-    output logic                      o_end_split,
-    output logic     [  MEM_ID_W-1:0] o_end_partner,
-    output logic     [     SRC_W-1:0] o_end_src,
-    output logic     [     CTX_W-1:0] o_end_ctx,
-    output logic                      o_end_mig,
-    output logic     [       IDS-1:0] o_busy
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic     [          N-1:0] i_req_valid,
+    input  mem_req_t [          N-1:0] i_req,
+    output logic     [          N-1:0] o_req_ready,
+    input  logic     [    TOKEN_W-1:0] i_tokens,
+    input  logic                       i_token_turn,
+    input  logic                       i_unlimited,
+    output logic                       o_take_tokens,
+    output logic     [  AXI_LEN_W-1:0] o_take_len,
+    output logic                       o_mem_avalid,
+    input  logic                       i_mem_aready,
+    output logic     [   MEM_ID_W-1:0] o_mem_aid,
+    output logic     [ MEM_ADDR_W-1:0] o_mem_aaddr,
+    output logic     [  AXI_LEN_W-1:0] o_mem_alen,
+    output logic     [ AXI_SIZE_W-1:0] o_mem_asize,
+    output logic     [AXI_BURST_W-1:0] o_mem_aburst,
+    output logic                       o_push,
+    output logic     [  AXI_LEN_W-1:0] o_push_len,
+    output logic     [      SRC_W-1:0] o_push_src,
+    output logic                       o_push_mig,
+    output logic                       o_split_valid,
+    output logic                       o_grant_valid,
+    output logic     [  $clog2(N)-1:0] o_grant_index,
+    output logic                       o_grant_cross,
+    output logic     [     LINE_W-1:0] o_grant_line,
+    output logic     [   MEM_ID_W-1:0] o_id_a,
+    output logic     [   MEM_ID_W-1:0] o_id_b,
+    input  logic                       i_end_valid,
+    input  logic                       i_end_last,
+    input  logic     [   MEM_ID_W-1:0] i_end_id,
+    output logic                       o_end_request,
+    output logic                       o_end_split,
+    output logic     [   MEM_ID_W-1:0] o_end_partner,
+    output logic     [      SRC_W-1:0] o_end_src,
+    output logic     [      CTX_W-1:0] o_end_ctx,
+    output logic                       o_end_mig,
+    output logic     [        IDS-1:0] o_busy
 );
 
   localparam int PAGE_NUM_W = MEM_ADDR_W - PAGE_OFS_W;
+  localparam int A_W = MEM_ID_W + MEM_ADDR_W + AXI_LEN_W;
+
+  typedef struct packed {
+    logic [MEM_ID_W-1:0]   id;
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } a_t;
 
   // grant
   logic                                    issue_ok;
@@ -60,6 +71,11 @@ module bic_mem_split
   logic     [     SRC_W-1:0]               split_src_r;
   logic                                    split_mig_r;
 
+  // address channel
+  logic                                    push_ready;
+  a_t                                      push_word;
+  a_t                                      a_word;
+
   // id table
   logic     [       IDS-1:0][   SRC_W-1:0] src_r;
   logic     [       IDS-1:0][   CTX_W-1:0] ctx_r;
@@ -70,7 +86,7 @@ module bic_mem_split
   logic     [       IDS-1:0]               release_mask;
 
   // nothing is granted in a reset cycle, when the registers still hold their old state
-  assign issue_ok = i_push_ready && !split_valid_r && i_rst_n;
+  assign issue_ok = push_ready && !split_valid_r && i_rst_n;
 
   bic_mem_arb #(
       .N      (N),
@@ -117,30 +133,50 @@ module bic_mem_split
 
   // first part goes out now, the second part follows in the next free cycle
   always_comb begin
-    o_push = o_grant_valid || (split_valid_r && i_push_ready);
+    o_push = o_grant_valid || (split_valid_r && push_ready);
     if (split_valid_r) begin
-      o_push_id   = split_id_r;
-      o_push_addr = {split_page_r + 1'b1, {PAGE_OFS_W{1'b0}}};
-      o_push_len  = AXI_LEN_W'(split_len_r);
-      o_push_src  = split_src_r;
-      o_push_mig  = split_mig_r;
+      push_word.id   = split_id_r;
+      push_word.addr = {split_page_r + 1'b1, {PAGE_OFS_W{1'b0}}};
+      push_word.len  = AXI_LEN_W'(split_len_r);
+      o_push_src     = split_src_r;
+      o_push_mig     = split_mig_r;
     end else begin
-      o_push_id   = o_id_a;
-      o_push_addr = grant_req.addr;
-      o_push_len  = o_grant_cross ? AXI_LEN_W'(first_len) : grant_req.len;
-      o_push_src  = SRC_W'(o_grant_index);
-      o_push_mig  = grant_mig;
+      push_word.id   = o_id_a;
+      push_word.addr = grant_req.addr;
+      push_word.len  = o_grant_cross ? AXI_LEN_W'(first_len) : grant_req.len;
+      o_push_src     = SRC_W'(o_grant_index);
+      o_push_mig     = grant_mig;
     end
   end
 
+  assign o_push_len    = push_word.len;
   assign o_split_valid = split_valid_r;
+
+  bic_skid #(
+      .WIDTH(A_W)
+  ) u_a_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_push),
+      .o_ready(push_ready),
+      .i_data (push_word),
+      .o_valid(o_mem_avalid),
+      .i_ready(i_mem_aready),
+      .o_data (a_word)
+  );
+
+  assign o_mem_aid    = a_word.id;
+  assign o_mem_aaddr  = a_word.addr;
+  assign o_mem_alen   = a_word.len;
+  assign o_mem_asize  = AXI_SIZE_FULL;
+  assign o_mem_aburst = AXI_BURST_INCR;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       split_valid_r <= 1'b0;
     end else if (o_grant_valid) begin
       split_valid_r <= o_grant_cross;
-    end else if (i_push_ready) begin
+    end else if (push_ready) begin
       split_valid_r <= 1'b0;
     end
   end
@@ -208,8 +244,14 @@ module bic_mem_split
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> i_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> push_ready)
   else $error("bic_mem_split: request pushed while the channel is full");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_avalid && !i_mem_aready |=> o_mem_avalid &&
+      $stable(
+      a_word
+  ))
+  else $error("bic_mem_split: address changed while stalled");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_end_valid |-> o_busy[i_end_id])
   else $error("bic_mem_split: response for an id that is not outstanding");

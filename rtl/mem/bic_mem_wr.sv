@@ -40,15 +40,8 @@ module bic_mem_wr
 );
 
   localparam int SRC_INDEX_W = $clog2(WR_SRCS);
-  localparam int AW_W = MEM_ID_W + MEM_ADDR_W + AXI_LEN_W;
   localparam int W_W = DATA_W + STRB_W + 1;
   localparam int WQ_W = SRC_W + LINE_W + 1;
-
-  typedef struct packed {
-    logic [MEM_ID_W-1:0]   id;
-    logic [MEM_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0]  len;
-  } aw_t;
 
   // one entry per burst on AW, in AW order, telling the W mux whose beats come next
   typedef struct packed {
@@ -78,10 +71,8 @@ module bic_mem_wr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // address channel
-  logic                                   aw_ready;
   logic                                   aw_push;
-  aw_t                                    aw_in;
-  aw_t                                    aw_out;
+  logic        [           AXI_LEN_W-1:0] aw_len;
   wq_t                                    wq_in;
 
   // data channel
@@ -129,11 +120,15 @@ module bic_mem_wr
       .i_unlimited  (i_unlimited),
       .o_take_tokens(o_take_tokens),
       .o_take_len   (o_take_len),
-      .i_push_ready (aw_ready),
+      .o_mem_avalid (o_mem_awvalid),
+      .i_mem_aready (i_mem_awready),
+      .o_mem_aid    (o_mem_awid),
+      .o_mem_aaddr  (o_mem_awaddr),
+      .o_mem_alen   (o_mem_awlen),
+      .o_mem_asize  (o_mem_awsize),
+      .o_mem_aburst (o_mem_awburst),
       .o_push       (aw_push),
-      .o_push_id    (aw_in.id),
-      .o_push_addr  (aw_in.addr),
-      .o_push_len   (aw_in.len),
+      .o_push_len   (aw_len),
       .o_push_src   (wq_in.src),
       .o_push_mig   (wq_in.mig),
       .o_split_valid(split_valid),
@@ -155,30 +150,11 @@ module bic_mem_wr
       .o_busy       (busy)
   );
 
-  assign wq_in.len = aw_in.len[LINE_W-1:0];
-
-  bic_skid #(
-      .WIDTH(AW_W)
-  ) u_aw_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(aw_push),
-      .o_ready(aw_ready),
-      .i_data (aw_in),
-      .o_valid(o_mem_awvalid),
-      .i_ready(i_mem_awready),
-      .o_data (aw_out)
-  );
-
-  assign o_mem_awid    = aw_out.id;
-  assign o_mem_awaddr  = aw_out.addr;
-  assign o_mem_awlen   = aw_out.len;
-  assign o_mem_awsize  = AXI_SIZE_FULL;
-  assign o_mem_awburst = AXI_BURST_INCR;
+  assign wq_in.len = aw_len[LINE_W-1:0];
 
   // the queue holds at most one entry per outstanding write id, so it never overflows
   // a one-beat first part whose beat went out early needs no entry
-  assign wq_push = aw_push && !(w_early && wq_in.len == '0);
+  assign wq_push   = aw_push && !(w_early && wq_in.len == '0);
 
   bic_fifo #(
       .WIDTH(WQ_W),
@@ -304,7 +280,7 @@ module bic_mem_wr
       check_beat_r   <= '0;
     end else begin
       if (aw_push) begin
-        check_len_r[check_wr_ptr_r] <= aw_in.len;
+        check_len_r[check_wr_ptr_r] <= aw_len;
         check_wr_ptr_r <= check_wr_ptr_r + 1'b1;
       end
       if (bus_w_beat) begin
@@ -322,11 +298,6 @@ module bic_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bus_w_beat |-> o_mem_wlast == (check_beat_r == check_len_r[check_rd_ptr_r]))
   else $error("bic_mem_wr: W beat count differs from AW length");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_awvalid && !i_mem_awready |=> o_mem_awvalid && $stable(
-      aw_out
-  ))
-  else $error("bic_mem_wr: AW changed while stalled");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wvalid && !i_mem_wready |=> o_mem_wvalid && $stable(
       w_out
   ))
@@ -335,7 +306,7 @@ module bic_mem_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_early |-> grant_valid && !split_valid)
   else $error("bic_mem_wr: early W beat without a grant");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |-> aw_ready && wq_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_push |-> wq_ready)
   else $error("bic_mem_wr: AW pushed while full");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count <= $countones(busy))
