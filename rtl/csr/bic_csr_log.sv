@@ -40,9 +40,8 @@ module bic_csr_log
 
   logic     [COUNT_BITS-1:0] count_r;
   logic                      overflow_r;
-  logic                      first_valid_r;
+  logic                      record_valid_r;
   err_rec_t                  first_r;
-  logic                      last_valid_r;
   err_rec_t                  last_r;
   logic     [    STAT_W-1:0] stat_r         [STATS];
   logic     [ STAT_HI_W-1:0] shadow_r;
@@ -93,22 +92,17 @@ module bic_csr_log
   // error log, a clear in the same cycle as new errors keeps the new ones
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r       <= '0;
-      overflow_r    <= 1'b0;
-      first_valid_r <= 1'b0;
-      last_valid_r  <= 1'b0;
+      count_r        <= '0;
+      overflow_r     <= 1'b0;
+      record_valid_r <= 1'b0;
     end else begin
       if (clear_log) begin
-        count_r       <= '0;
-        overflow_r    <= 1'b0;
-        first_valid_r <= 1'b0;
-        last_valid_r  <= 1'b0;
+        count_r        <= '0;
+        overflow_r     <= 1'b0;
+        record_valid_r <= 1'b0;
       end
       if (any_err) begin
-        last_valid_r <= 1'b1;
-        if (clear_log || !first_valid_r) begin
-          first_valid_r <= 1'b1;
-        end
+        record_valid_r <= 1'b1;
         if (clear_log) begin
           count_r <= COUNT_BITS'(err_sum - SUM_W'(count_r));
         end else if (err_sum > SUM_W'(COUNT_MAX)) begin
@@ -127,7 +121,7 @@ module bic_csr_log
       last_r  <= '0;
     end else if (any_err) begin
       last_r <= lowest_err;
-      if (clear_log || !first_valid_r) begin
+      if (clear_log || !record_valid_r) begin
         first_r <= lowest_err;
       end
     end else if (clear_log) begin
@@ -175,7 +169,16 @@ module bic_csr_log
     end
   end
 
-  // read data
+  // read data, the two records share one layout
+  function automatic logic [APB_DATA_W-1:0] record_word(input err_rec_t record,
+                                                        input logic [3:0] offset);
+    case (offset)
+      OFS_REC_CAUSE[3:0]:   return {record.id, 7'd0, record_valid_r, 3'd0, record.cause};
+      OFS_REC_ADDR_LO[3:0]: return record.addr[APB_DATA_W-1:0];
+      default:              return APB_DATA_W'(record.addr[HOST_ADDR_W-1:APB_DATA_W]);
+    endcase
+  endfunction
+
   always_comb begin
     o_hit   = 1'b0;
     o_rdata = '0;
@@ -197,29 +200,15 @@ module bic_csr_log
         REG_ERR_CLEAR: begin
           o_hit = 1'b1;
         end
-        REG_ERR_FIRST + OFS_REC_CAUSE: begin
+        REG_ERR_FIRST + OFS_REC_CAUSE, REG_ERR_FIRST + OFS_REC_ADDR_LO,
+            REG_ERR_FIRST + OFS_REC_ADDR_HI: begin
           o_hit   = 1'b1;
-          o_rdata = {first_r.id, 7'd0, first_valid_r, 3'd0, first_r.cause};
+          o_rdata = record_word(first_r, i_addr[3:0]);
         end
-        REG_ERR_FIRST + OFS_REC_ADDR_LO: begin
+        REG_ERR_LAST + OFS_REC_CAUSE, REG_ERR_LAST + OFS_REC_ADDR_LO,
+            REG_ERR_LAST + OFS_REC_ADDR_HI: begin
           o_hit   = 1'b1;
-          o_rdata = first_r.addr[APB_DATA_W-1:0];
-        end
-        REG_ERR_FIRST + OFS_REC_ADDR_HI: begin
-          o_hit   = 1'b1;
-          o_rdata = APB_DATA_W'(first_r.addr[HOST_ADDR_W-1:APB_DATA_W]);
-        end
-        REG_ERR_LAST + OFS_REC_CAUSE: begin
-          o_hit   = 1'b1;
-          o_rdata = {last_r.id, 7'd0, last_valid_r, 3'd0, last_r.cause};
-        end
-        REG_ERR_LAST + OFS_REC_ADDR_LO: begin
-          o_hit   = 1'b1;
-          o_rdata = last_r.addr[APB_DATA_W-1:0];
-        end
-        REG_ERR_LAST + OFS_REC_ADDR_HI: begin
-          o_hit   = 1'b1;
-          o_rdata = APB_DATA_W'(last_r.addr[HOST_ADDR_W-1:APB_DATA_W]);
+          o_rdata = record_word(last_r, i_addr[3:0]);
         end
         default: begin
           o_hit = 1'b0;
@@ -231,9 +220,6 @@ module bic_csr_log
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_r |-> count_r == COUNT_MAX)
   else $error("bic_csr_log: overflow flag with a count below its maximum");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_valid_r == first_valid_r)
-  else $error("bic_csr_log: first and last records out of step");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_err && !clear_log |=> count_r != '0)
   else $error("bic_csr_log: error not counted");
