@@ -140,25 +140,14 @@ module bic_meta_store
   assign o_flush_dirty = valid_r[i_flush_set] & dirty_r[i_flush_set];
 
 `ifndef SYNTHESIS
-  localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
-
-  function automatic logic [PIN_COUNT_W-1:0] ones(input logic [META_WAYS-1:0] vector);
-    logic [PIN_COUNT_W-1:0] count;
-    count = '0;
-    for (int w = 0; w < META_WAYS; w++) begin
-      count = count + PIN_COUNT_W'(vector[w]);
-    end
-    return count;
-  endfunction
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_write |-> (i_next_pin & ~o_pin) == '0)
   else $error("bic_meta_cache: pin set outside stage 3");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_write |-> ones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_write |-> $countones(
       o_pin
-  ) <= PIN_COUNT_W'(HOST_PIN_MAX) && ones(
+  ) <= HOST_PIN_MAX && $countones(
       o_pin & ~o_pin_host
-  ) <= PIN_COUNT_W'(POLICY_PIN_MAX))
+  ) <= POLICY_PIN_MAX)
   else $error("bic_meta_cache: pin limits exceeded");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pin_apply |-> !pin_r[i_pin_set][i_pin_way])
