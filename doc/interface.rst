@@ -97,7 +97,11 @@ Register port and interrupt
      - level interrupt, the OR of the enabled bits of ``IRQ_STATUS``
 
 The register port answers with no wait state. An access to an address that is not in the
-register map completes with PSLVERR, reads as zero and has no effect.
+register map completes with PSLVERR, reads as zero and has no effect. Every register is a
+32-bit word at an address with bits 1:0 zero. An access with ``i_apb_paddr[1:0]`` not zero
+names no register and is answered the same way, whatever its strobes. It is not rounded
+down to the word, because a driver with a wrong offset should see an error rather than
+reach a register it did not name.
 
 Host address space
 ------------------

@@ -285,6 +285,13 @@ the image check has decoded the extent with liblz4 to the page's data.
        ``ERR_CLEAR`` one cycle later in each stream. The last record is request 199, and
        ``ERR_COUNT`` equals the requests from the first record to the last, so an error
        arriving with the clear is never half kept.
+   * - ``regs_unaligned``
+     - With the block initialized, disabled and idle, and with an error logged, reads and
+       writes of ones at byte offsets 1 to 3 of 27 words (registers of every kind,
+       ``CMD``, ``CTRL``, ``ERR_CLEAR``, ``IRQ_STATUS`` and ``STAT_LO`` included, and unmapped
+       words). PSLVERR as the model's register map gives it, zero read data with PSLVERR,
+       and every word and ``STATUS`` unchanged afterwards.
+     - 
      - 
    * - ``layout_lock``
      - While INIT clears 256 KB of metadata, writes to every layout register are ignored,

@@ -141,3 +141,21 @@ int regs_header_value(const char *name) {
     if (!strcmp(table[i].name, name)) return table[i].value;
   return -1;
 }
+
+/* 1 when a word address holds a register of the map in the register header */
+static int regs_mapped(unsigned a) {
+  if (a <= BIC_META_BASE || (a >= BIC_FRAME_RESERVE && a <= BIC_CAP_INTERVAL)) return 1;
+  if (a >= BIC_POOL_BASE(0) && a < BIC_POOL_BASE(BIC_POOLS)) return (a - BIC_POOL_BASE(0)) % 16u <= 8u;
+  if (a >= BIC_POOL_FREE(0) && a < BIC_POOL_FREE(BIC_POOLS)) return 1;
+  if (a >= BIC_STAT_LO(0) && a < BIC_STAT_LO(BIC_STATS)) return 1;
+  if (a == BIC_ERR_COUNT || a == BIC_ERR_CLEAR || a == BIC_IRQ_STATUS || a == BIC_IRQ_ENABLE) return 1;
+  return (a >= BIC_ERR_FIRST && a <= BIC_ERR_FIRST + BIC_ERR_REC_ADDR_HI) ||
+         (a >= BIC_ERR_LAST && a <= BIC_ERR_LAST + BIC_ERR_REC_ADDR_HI);
+}
+
+/* 1 when an APB access to a byte address completes with PSLVERR, which then reads as zero and has no effect;
+   an address with bits 1:0 not zero names no register */
+int regs_apb_error(int addr) {
+  unsigned a = (unsigned)addr & 0xFFFu;
+  return (a & 3u) != 0 || !regs_mapped(a);
+}

@@ -168,6 +168,7 @@ package bic_tb_pkg;
   import "DPI-C" function int bm_check_dram(int strict_tier);
   import "DPI-C" function int unsigned bm_dram_entry_loc(longint unsigned page);
   import "DPI-C" function int regs_header_value(string name);
+  import "DPI-C" function int regs_apb_error(int addr);
   import "DPI-C" function void bm_sync_tier(longint unsigned page, int tier);
 
   // shared state of one run

@@ -16,6 +16,7 @@
       "demote_gates": demote_gates();
       "stats_codec_read": stats_codec_read();
       "stats_codec_demote": stats_codec_demote();
+      "regs_unaligned": regs_unaligned();
       default: found = 0;
     endcase
   endtask
@@ -120,6 +121,58 @@
                                                         bm_free_frames()));
     if (pool[0] != pool[1] + pool[3] + layout.pool_count[0] - pool[2])
       tb_error("frame pool after fills: free count is not depth + cached + count - bump");
+    env.flush_and_check();
+  endtask
+
+  // Reads and writes of ones at byte offsets 1 to 3 of mapped and unmapped words, with the block disabled and
+  // idle so that a layout register, CTRL, CMD or a clear would show a write that took effect. The model decides
+  // PSLVERR, an access with PSLVERR reads as zero, and every register keeps its value.
+  task automatic regs_unaligned();
+    bit [11:0] probe[$] = '{REG_ID, REG_CTRL, REG_CMD, REG_STATUS, REG_HOST_PAGES, REG_META_BASE, 12'h01C,
+                           REG_FRAME_LOW_WM, REG_THRESH, REG_CAP, REG_CAP_INTERVAL, REG_POOL_BASE, REG_STACK_BASE,
+                           12'h04C, REG_FREE_COUNT, REG_STAT_LO, REG_STAT_HI, REG_STAT_LO + 12'h8, REG_ERR_COUNT,
+                           REG_ERR_CLEAR, REG_ERR_FIRST_INFO, REG_ERR_LAST_ADDR_HI, 12'h330, REG_IRQ_STATUS,
+                           REG_IRQ_ENABLE, 12'h348, 12'hFFC};
+    bit [31:0] held[$];
+    bit [31:0] data;
+    bit slverr;
+    int unsigned checked = 0;
+    layout.place(1024, 64);
+    env.start();
+    write_now(line_addr(3, 1));
+    read_now(line_addr(3, 0), 1);
+    read_now(line_addr(layout.host_pages + 2, 0), 0, BURST_INCR, 5);
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    foreach (probe[i]) begin
+      apb.read(probe[i], data, regs_apb_error(int'(probe[i])) != 0);
+      held.push_back(data);
+    end
+    if (held[18] == 0 || held[23] == 0 || held[17] == 0)
+      tb_error("testbench: ERR_COUNT, IRQ_STATUS or statistics counter 1 is zero, so a clear would not show");
+
+    foreach (probe[i])
+      for (int offset = 1; offset < 4; offset++) begin
+        bit [11:0] addr = probe[i] + 12'(offset);
+        bit expected = regs_apb_error(int'(addr)) != 0;
+        apb.transfer(0, addr, 0, data, slverr);
+        if (slverr != expected || (slverr && data != 0))
+          tb_error($sformatf("read of %h: PSLVERR %0d data %h, expected PSLVERR %0d", addr, slverr, data, expected));
+        apb.transfer(1, addr, '1, data, slverr);
+        if (slverr != expected) tb_error($sformatf("write of %h: PSLVERR %0d, expected %0d", addr, slverr, expected));
+        checked += expected;
+      end
+    tb_note($sformatf("%0d accesses at byte offsets 1 to 3 answered with PSLVERR", 2 * checked));
+
+    // STATUS bit 0 is idle, which may change, and a STAT_HI read returns the high bits latched by the last STAT_LO
+    foreach (probe[i]) begin
+      apb.read(probe[i], data, regs_apb_error(int'(probe[i])) != 0);
+      if (data != held[i] && probe[i] != REG_STATUS)
+        tb_error($sformatf("register %h is %h after the unaligned accesses, was %h", probe[i], data, held[i]));
+    end
+    expect_reg(REG_STATUS, 32'h7e, 32'h2, "STATUS after the unaligned accesses");
+    env.set_enable(1);
+    read_now(line_addr(3, 0), 1);
     env.flush_and_check();
   endtask
 
