@@ -408,6 +408,24 @@ granted in rotation by source (the demotion scanner, the compressor, the promoti
 and the copy writes), so a source that stays ready is passed over at most once by each
 other ready source before it is issued.
 
+Metadata sets under migration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metadata cache holds four entries of each set, a set being the pages whose numbers
+agree in bits 8:0. A migration keeps its page's entry in the cache from its start to its
+commit or abort. Policy migrations hold at most two entries of one set and host-triggered
+migrations (zero-page fills and promotions started by a write) a third, so a set is never
+fully pinned. A migration that would pass these limits is not started. A host write that
+needs it waits and is retried after the next metadata read, metadata write-back or
+migration end in the block, and a policy offer is dropped.
+
+A request to another page of the set takes the fourth entry. While that entry waits for
+its own metadata read, the request waits and is retried in the same way. It also waits
+while the entry is dirty and every write-back buffer is in use, or while 16 metadata reads
+are in flight. Once a migration of the set has ended, a request that waits for the fourth
+entry gets its page's entry within 1,024 cycles, as long as every metadata read is
+answered within 256 cycles.
+
 Commands
 --------
 

@@ -68,7 +68,12 @@ Top-level tests
        ``frame_exhaust``
    * - metadata cache
      - ``meta_miss_many``, ``meta_writeback``, ``meta_fill_error``, ``meta_invalid``,
-       ``epoch_stamp``
+       ``epoch_stamp``, ``meta_pinned_set`` (two seeds: in each of two rounds, two policy
+       promotions, two write-triggered promotions and four zero-page fills in one set with
+       their frame writes slowed by 400 cycles, beside 600 requests to twelve zero and four
+       hot pages of the set; eight fills, at least four promotions, at least three frames
+       written by migrations at once, every line read back, the model's image check after
+       FLUSH and the written pages hot)
    * - memory port classes
      - ``cap_zero``, ``cap_unlimited``
    * - errors and rejections
@@ -280,11 +285,6 @@ the image check has decoded the extent with liblz4 to the page's data.
        ``FREE_COUNT`` equals ``POOL_COUNT`` after INIT with ``STACK_DEPTH`` zero, and equals
        ``STACK_DEPTH + CACHED + POOL_COUNT - BUMP`` and the model's count after fills.
      - 
-   * - ``err_clear_stream``
-     - Sixteen streams of 200 out-of-range reads, one a cycle on IDs 0 to 199, with
-       ``ERR_CLEAR`` one cycle later in each stream. The last record is request 199, and
-       ``ERR_COUNT`` equals the requests from the first record to the last, so an error
-       arriving with the clear is never half kept.
    * - ``regs_unaligned``
      - With the block initialized, disabled and idle, and with an error logged, reads and
        writes of ones at byte offsets 1 to 3 of 27 words (registers of every kind,
@@ -292,6 +292,11 @@ the image check has decoded the extent with liblz4 to the page's data.
        words). PSLVERR as the model's register map gives it, zero read data with PSLVERR,
        and every word and ``STATUS`` unchanged afterwards.
      - 
+   * - ``err_clear_stream``
+     - Sixteen streams of 200 out-of-range reads, one a cycle on IDs 0 to 199, with
+       ``ERR_CLEAR`` one cycle later in each stream. The last record is request 199, and
+       ``ERR_COUNT`` equals the requests from the first record to the last, so an error
+       arriving with the clear is never half kept.
      - 
    * - ``layout_lock``
      - While INIT clears 256 KB of metadata, writes to every layout register are ignored,

@@ -27,6 +27,7 @@
       "policy_promote": policy_promote();
       "policy_promote_limits": policy_promote_limits();
       "mig_rotation": mig_rotation();
+      "meta_pinned_set": meta_pinned_set();
       default: found = 0;
     endcase
   endtask
@@ -1922,3 +1923,116 @@
     read_every_line(demote_pages);
     ownership_check("end of test");
   endtask
+
+  // pinned ways of one metadata set
+
+  bit frame_watch_on;
+  int unsigned frame_watch_peak;
+
+  // Counts the frames written by bursts of 16 beats or more that have no B yet, the writes of zero-page fills and
+  // promotion copies, and keeps the peak.
+  task automatic frame_write_watch();
+    longint unsigned frame_low = longint'(layout.pool_base[0]) * 512;
+    longint unsigned frame_high = frame_low + longint'(layout.pool_count[0]) * 4096;
+    longint unsigned frame_of[int unsigned];
+    int unsigned writes[longint unsigned];
+    frame_watch_peak = 0;
+    while (frame_watch_on && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.bvalid && mem.vif.bready && frame_of.exists(int'(mem.vif.bid))) begin
+        longint unsigned frame = frame_of[int'(mem.vif.bid)];
+        frame_of.delete(int'(mem.vif.bid));
+        if (--writes[frame] == 0) writes.delete(frame);
+      end
+      if (mem.vif.awvalid && mem.vif.awready && mem.vif.awlen >= 15 && longint'(mem.vif.awaddr) >= frame_low &&
+          longint'(mem.vif.awaddr) < frame_high) begin
+        longint unsigned frame = longint'(mem.vif.awaddr) / 4096;
+        frame_of[int'(mem.vif.awid)] = frame;
+        writes[frame] = writes.exists(frame) ? writes[frame] + 1 : 1;
+        if (writes.size() > frame_watch_peak) frame_watch_peak = writes.size();
+      end
+    end
+  endtask
+
+  // Each round starts eight migrations in one metadata set (two policy promotions, two write-triggered promotions
+  // and four zero-page fills) with their frame writes slowed down, so the set holds as many pinned ways as it may
+  // while reads of other pages of the set keep missing. Every request must complete, and every page must read back
+  // as the model has it.
+  task automatic meta_pinned_set();
+    localparam int SET = 9;
+    localparam int WAY_PAGES = 32;
+    longint unsigned page[WAY_PAGES];
+    longint unsigned pages[$];
+    longint unsigned fills;
+    longint unsigned promotions;
+    layout.place(512 * WAY_PAGES, 64, 48);
+    layout.epoch_len = 0;
+    layout.promote_threshold = 0;
+    layout.demote_threshold = 0;
+    layout.frame_low_wm = 0;
+    layout.frame_high_wm = 0;
+    layout.ext_low_wm = 0;
+    env.strict_tier = 0;
+    env.start();
+    foreach (page[k]) begin
+      page[k] = SET + 512 * k;
+      pages.push_back(page[k]);
+    end
+
+    // pages 0 to 7 cold, 16 to 19 hot, 8 to 15 and 20 to 31 zero
+    for (int k = 0; k < 8; k++)
+      if (env.preload_corpus(page[k], k % 3 + 1, 3100 + k) < 0)
+        tb_error($sformatf("testbench: page %0d does not fit 3 KB", page[k]));
+    for (int k = 16; k < 20; k++) write_now(line_addr(page[k], 0), 3);
+    read_stat(STAT_ZERO_FILL, fills);
+    read_stat(STAT_PROMOTE, promotions);
+
+    mem.slow_extra = 400;
+    mem.add_slow(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+    busy_knobs();
+    frame_watch_on = 1;
+    fork
+      frame_write_watch();
+    join_none
+    for (int round = 0; round < 2 && !stop_requested; round++) begin
+      for (int k = 4 * round; k < 4 * round + 2; k++) host.submit(make_read(line_addr(page[k], 5), 0, BURST_INCR, 1));
+      for (int k = 4 * round + 2; k < 4 * round + 4; k++)
+        host.submit(make_write(line_addr(page[k], 7), 1, BURST_INCR, 2, 1));
+      for (int k = 8 + 4 * round; k < 12 + 4 * round; k++)
+        host.submit(make_write(line_addr(page[k], k), 0, BURST_INCR, 3));
+      for (int i = 0; i < 600 && !stop_requested; i++) begin
+        int k = percent_roll() < 30 ? $urandom_range(19, 16) : $urandom_range(WAY_PAGES - 1, 20);
+        while (host.pending >= 32 && !stop_requested) @(posedge env.host_vif.clk);
+        if (k < 20 && percent_roll() < 40)
+          host.submit(make_write(line_addr(page[k], $urandom_range(63, 0)), 0, BURST_INCR, $urandom_range(15, 4), 1));
+        else host.submit(make_read(line_addr(page[k], $urandom_range(63, 0)), $urandom_range(3, 0), BURST_INCR,
+                                   $urandom_range(15, 4)));
+      end
+      env.wait_host_idle();
+      env.wait_cycles(3000);
+    end
+    frame_watch_on = 0;
+    quiet_knobs();
+    mem.slow_extra = 0;
+
+    // a refused policy pin ends its offer, so only the write-triggered promotions are certain
+    begin
+      longint unsigned fills_end;
+      longint unsigned promotions_end;
+      read_stat(STAT_ZERO_FILL, fills_end);
+      read_stat(STAT_PROMOTE, promotions_end);
+      tb_note($sformatf("%0d zero-page fills, %0d promotions, at most %0d frames written by migrations at once",
+                        fills_end - fills, promotions_end - promotions, frame_watch_peak));
+      if (fills_end - fills != 8) tb_error($sformatf("%0d zero-page fills, expected 8", fills_end - fills));
+      if (promotions_end - promotions < 4)
+        tb_error($sformatf("%0d promotions, expected at least the 4 write-triggered ones", promotions_end - promotions));
+      if (frame_watch_peak < 3)
+        tb_error($sformatf("at most %0d migrations of the set wrote their frames at once", frame_watch_peak));
+    end
+    read_every_line(pages);
+    ownership_check("end of test", 1, 0);
+    for (int k = 0; k < 16; k++)
+      if ((k % 4 >= 2 || k >= 8) && entry_tier(page[k]) != TIER_HOT)
+        tb_error($sformatf("written page %0d is in tier %0d after FLUSH", page[k], entry_tier(page[k])));
+  endtask
+

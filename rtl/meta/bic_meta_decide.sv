@@ -528,6 +528,48 @@ module bic_meta_decide
       (i_op == OP_HOST_WRITE) ? (o_hot_row[hit_way][WRITTEN_BIT-1:0] ==
       i_hot_row[hit_way][WRITTEN_BIT-1:0]) : (!o_hot_write && (o_next_dirty == i_row_dirty)))
   else $error("bic_meta_decide: a lookup that does not count changed the hotness");
+
+  // A host miss that finds every way of its set pinned or waiting for a fill is refused. Its
+  // page is watched until a lookup of it is answered, and once a way of the set has been
+  // unpinned it may be refused again only within UNPIN_WAIT_MAX cycles.
+  localparam int UNPIN_WAIT_MAX = 1024;
+
+  logic                     blocked_miss;
+  logic                     watch_valid_r;
+  logic        [PAGE_W-1:0] watch_page_r;
+  logic                     watch_unpinned_r;
+  int unsigned              watch_wait_r;
+
+  assign blocked_miss = is_host_op && !hit && !merge && (eligible == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      watch_valid_r <= 1'b0;
+      watch_unpinned_r <= 1'b0;
+      watch_wait_r <= 0;
+    end else if (!watch_valid_r) begin
+      watch_valid_r <= blocked_miss;
+      watch_page_r <= i_page;
+      watch_unpinned_r <= 1'b0;
+      watch_wait_r <= 0;
+    end else if (is_host_op && (i_page == watch_page_r) && (status != MC_RETRY)) begin
+      watch_valid_r <= 1'b0;
+    end else if (watch_unpinned_r) begin
+      watch_wait_r <= watch_wait_r + 1;
+    end else begin
+      watch_unpinned_r <= i_s2_req && unpin && (s2_set == watch_page_r[SET_W-1:0]);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_valid_r && watch_unpinned_r && is_host_op && (i_page == watch_page_r) &&
+      (status == MC_RETRY) |-> watch_wait_r <= UNPIN_WAIT_MAX)
+  else $error("bic_meta_decide: miss refused %0d cycles after an unpin in its set", watch_wait_r);
+
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_miss);
+
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_valid_r && watch_unpinned_r && is_host_op && (i_page == watch_page_r));
 `endif
 
 endmodule
