@@ -81,6 +81,8 @@ module bic_csr
   logic     [          PTR_W-1:0] pool_stack_r     [POOLS];
   logic     [           IRQS-1:0] irq_status_r;
   logic     [           IRQS-1:0] irq_enable_r;
+  logic     [           IRQS-1:0] irq_event;
+  logic     [           IRQS-1:0] irq_clear;
   logic                           fatal;
 
   // APB
@@ -336,28 +338,24 @@ module bic_csr
   );
 
   // interrupts, a new event wins over a clear in the same cycle
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[IRQ_ALLOC_FAIL] = err_alloc;
+    irq_event[IRQ_ERROR]      = err_any;
+    irq_event[IRQ_FATAL]      = err_fatal;
+    irq_event[IRQ_CMD_DONE]   = cmd_done;
+    irq_event[IRQ_DECODE]     = err_decode;
+    irq_clear                 = '0;
+    if (write && (i_apb_paddr == REG_IRQ_STATUS) && i_apb_pstrb[0]) begin
+      irq_clear = i_apb_pwdata[IRQS-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
     end else begin
-      if (write && (i_apb_paddr == REG_IRQ_STATUS) && i_apb_pstrb[0]) begin
-        irq_status_r <= irq_status_r & ~i_apb_pwdata[IRQS-1:0];
-      end
-      if (err_alloc) begin
-        irq_status_r[IRQ_ALLOC_FAIL] <= 1'b1;
-      end
-      if (err_any) begin
-        irq_status_r[IRQ_ERROR] <= 1'b1;
-      end
-      if (err_fatal) begin
-        irq_status_r[IRQ_FATAL] <= 1'b1;
-      end
-      if (cmd_done) begin
-        irq_status_r[IRQ_CMD_DONE] <= 1'b1;
-      end
-      if (err_decode) begin
-        irq_status_r[IRQ_DECODE] <= 1'b1;
-      end
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
     end
   end
 
