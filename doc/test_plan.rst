@@ -593,9 +593,11 @@ Every test reads every line back against the model and ends with the ownership c
      - demotions of 80 hot pages, 16 pages apart, beside the policy promotions of 12 cold
        pages past the promotion threshold, which start whenever the demotion window is
        closed for a while. AR is held low for 250 to 500 cycles at a time and then ready
-       for one or two cycles, toggled every other cycle (AW on the other cycles), or ready
-       at random 35% of the time (AW 60%). The memory-side monitor tells the scanner
-       (metadata lines in cursor order), the compressor (1 KB blocks of frames) and the
+       for 4 to 10 cycles, toggled every other cycle (AW on the other cycles), or ready
+       at random 35% of the time (AW 60%). While the window is closed only the first
+       pattern is used, so promotion fetches and compressor reads queue up together. The
+       memory-side monitor tells the scanner (metadata lines in cursor order), the
+       compressor (1 KB blocks of frames) and the
        promotion fetch (block starts of the watched extents, a fetch split at 4 KB counted
        once) apart. For blocks 2 and 3 of a page, the cycle by which the burst must be ready
        is bounded from the bursts before it in its stream: the previous burst issued and its
@@ -605,11 +607,14 @@ Every test reads every line back against the model and ends with the ownership c
        other migration source may come before the burst. Not checked: blocks 0 and 1, whose
        readiness depends on when the migration engine hands over the page, the scanner as
        the waiting source, and the write side, whose only migration source is the copy
-       writes. The bursts checked and those that met reads of another source are printed.
-       On seeds 1 to 5, 134 to 152 bursts were checked and none met a read of another
-       source granted while it waited, so the bound is not yet under stress. Planted fault
-       M27 in the rotation pointer survives this test (seed 1) and is killed by the memory
-       arbiter's unit testbench.
+       writes. The bursts checked and those that met reads of another source are printed,
+       and each meeting is sampled in ``rotation_cg``. With AR ready for one or two cycles
+       after each stretch, none of 134 to 152 bursts on seeds 1 to 5 met a read of another
+       source. With the present patterns, seeds 1 and 2 each give three compressor bursts
+       passed by a promotion fetch, out of 144 and 146 checked. No promotion fetch was seen
+       waiting and no scanner read passing, so ``rotation_cg.pair`` keeps those bins open.
+       Planted fault M27 in the rotation pointer survived this test (seed 1) with the old
+       patterns and is killed by the memory arbiter's unit testbench.
      - 
 
 Demotion cases
@@ -908,6 +913,15 @@ not marked required are printed as reported.
    * - ``corner_cg.corner``
      - yes
      - the corner cases of the requirements, as listed below
+   * - ``rotation_cg.met``
+     - yes
+     - in ``mig_rotation``, a compressor or promotion-fetch burst that was ready while a read
+       of another migration source was granted, as that test infers readiness from the
+       memory port
+   * - ``rotation_cg.pair``
+     - no
+     - the same, for each pair of waiting and granted source (compressor or promotion fetch
+       waiting, scanner, compressor or promotion fetch granted)
 
 The corner bins are sampled as follows.
 

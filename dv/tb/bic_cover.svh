@@ -143,6 +143,19 @@ covergroup corner_cg with function sample (int corner);
   }
 endgroup
 
+// a migration burst that was ready while a read of another migration source was granted, sampled as three times
+// the waiting source plus the granted one (0 scanner, 1 compressor, 2 promotion fetch), as the rotation test infers
+// them from the memory port
+covergroup rotation_cg with function sample (int pair);
+  met: coverpoint pair {bins passed = {3, 5, 6, 7};}
+  pair: coverpoint pair {
+    bins compressor_by_scanner = {3};
+    bins compressor_by_promotion = {5};
+    bins promotion_by_scanner = {6};
+    bins promotion_by_compressor = {7};
+  }
+endgroup
+
 // The tier of a request is read from the model before the host monitor applies its acceptance, and the outcome
 // after it.
 class bic_cover;

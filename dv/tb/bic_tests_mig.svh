@@ -1665,8 +1665,10 @@
   // Compression or decode of one 1 KB block, with a wide margin over the 128 cycles of 8 bytes per cycle
   localparam int ROT_BLOCK = 192;
 
+  rotation_cg rotation_cover = new();
   bit rotation_on;
   int unsigned rotation_mode;
+  bit rotation_closed;
   longint ar_cycle[$];
   int ar_source[$];
   longint unsigned ar_addr[$];
@@ -1742,7 +1744,9 @@
     ar_tail.push_back(tail);
   endfunction
 
-  // AR and AW ready patterns: held low for long stretches, toggled every other cycle, random
+  // AR and AW ready patterns: held low for long stretches and then ready for a few cycles, toggled every other cycle,
+  // random. While the demotion window is closed only the long stretches are used, so the promotion fetches and the
+  // compressor reads of the demotions still in flight queue up together.
   task automatic rotation_pattern();
     int unsigned low_left = 0;
     int unsigned high_left = 0;
@@ -1756,12 +1760,12 @@
       if (mem.vif.arvalid && mem.vif.arready)
         rotation_record(longint'(mem.vif.araddr), int'(mem.vif.arlen), int'(mem.vif.arid));
 
-      rotation_mode = int'((cycle / 5000) % 5);
+      rotation_mode = rotation_closed ? int'((cycle / 2000) % 3) : int'((cycle / 5000) % 5);
       case (rotation_mode)
         0, 1, 2: begin
           if (low_left == 0 && high_left == 0) begin
             low_left = $urandom_range(500, 250);
-            high_left = $urandom_range(2, 1);
+            high_left = $urandom_range(10, 4);
           end
           if (low_left > 0) low_left--;
           else high_left--;
@@ -1818,6 +1822,7 @@
         for (int j = previous[source] + 1; j < i; j++)
           if (j >= 2 && ar_cycle[j-2] >= ready && ar_source[j] != ROT_OTHER && ar_source[j] != source && !ar_tail[j]) begin
             passes[ar_source[j]]++;
+            rotation_cover.sample(3 * source + ar_source[j]);
             any = 1;
           end
         if (any) exposed++;
@@ -1893,7 +1898,9 @@
     for (int round = 0; round < 6 && !stop_requested; round++) begin
       env.wait_cycles(14000);
       demotion_off();
+      rotation_closed = 1;
       env.wait_cycles(6000);
+      rotation_closed = 0;
       apb.write(REG_FRAME_HIGH_WM, WATERMARK_MAX);
       apb.write(REG_FRAME_LOW_WM, WATERMARK_MAX);
     end
@@ -2035,4 +2042,3 @@
       if ((k % 4 >= 2 || k >= 8) && entry_tier(page[k]) != TIER_HOT)
         tb_error($sformatf("written page %0d is in tier %0d after FLUSH", page[k], entry_tier(page[k])));
   endtask
-
