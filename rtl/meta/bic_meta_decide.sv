@@ -68,15 +68,6 @@ module bic_meta_decide
   localparam int PIN_COUNT_W = $clog2(META_WAYS + 1);
   localparam logic [HOT_W-1:0] HOT_MAX = '1;
 
-  function automatic logic [PIN_COUNT_W-1:0] ones(input logic [META_WAYS-1:0] vector);
-    logic [PIN_COUNT_W-1:0] count;
-    count = '0;
-    for (int w = 0; w < META_WAYS; w++) begin
-      count = count + PIN_COUNT_W'(vector[w]);
-    end
-    return count;
-  endfunction
-
   function automatic logic [WAY_W-1:0] lowest(input logic [META_WAYS-1:0] vector);
     logic [WAY_W-1:0] index;
     index = '0;
@@ -201,8 +192,8 @@ module bic_meta_decide
   assign s3_exclude = (s3_may_pin_r && (s3_page_r[SET_W-1:0] == s2_set)) ? s3_way_select_r : '0;
   assign pin_eff = i_row_pin | s3_exclude;
   assign pin_host_eff = i_row_pin_host | (s3_pin_host_r ? s3_exclude : '0);
-  assign pins_total = ones(pin_eff);
-  assign pins_policy = ones(pin_eff & ~pin_host_eff);
+  assign pins_total = PIN_COUNT_W'($countones(pin_eff));
+  assign pins_policy = PIN_COUNT_W'($countones(pin_eff & ~pin_host_eff));
 
   // A tag matches in at most one way, so the hit vector selects the hit way's bits directly
   // and the way index stays off the decision path. The write-back page likewise takes the
