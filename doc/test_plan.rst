@@ -601,7 +601,8 @@ Every test reads every line back against the model and ends with the ownership c
        promotion fetch (block starts of the watched extents, a fetch split at 4 KB counted
        once) apart. For blocks 2 and 3 of a page, the cycle by which the burst must be ready
        is bounded from the bursts before it in its stream: the previous burst issued and its
-       data in, and the block two before done, allowing 192 cycles a block. A read issued two
+       data in, and the block two before done (for a promotion fetch the block before, since
+       the decoder has one input slot for promotion jobs), allowing 192 cycles a block. A read issued two
        places after a read issued at or after that cycle was granted while the burst waited,
        because the port holds at most two granted reads, and at most one such read of each
        other migration source may come before the burst. Not checked: blocks 0 and 1, whose
@@ -610,9 +611,9 @@ Every test reads every line back against the model and ends with the ownership c
        writes. The bursts checked and those that met reads of another source are printed,
        and each meeting is sampled in ``rotation_cg``. With AR ready for one or two cycles
        after each stretch, none of 134 to 152 bursts on seeds 1 to 5 met a read of another
-       source. With the present patterns, seeds 1 and 2 each give three compressor bursts
-       passed by a promotion fetch, out of 144 and 146 checked. No promotion fetch was seen
-       waiting and no scanner read passing, so ``rotation_cg.pair`` keeps those bins open.
+       source. With the present patterns, seeds 1 and 2 each give three such bursts, out of
+       152 and 154 checked. In the coverage build of seed 1 all three are compressor bursts
+       passed by a promotion fetch, and the other pairs of ``rotation_cg.pair`` stay open.
        Planted fault M27 in the rotation pointer survived this test (seed 1) with the old
        patterns and is killed by the memory arbiter's unit testbench.
      - 

@@ -1789,7 +1789,8 @@
 
   // Checks every compressor and promotion burst of blocks 2 and 3 of a page. Each stream works on its blocks in
   // order, so a block is done at the latest ROT_BLOCK cycles after both its data and the block before it are, and a
-  // burst is ready at the latest once the burst before it is issued and the block two before it is done. The memory
+  // burst is ready at the latest once the burst before it is issued and the block two before it is done. The decoder
+  // has one input slot for promotion jobs, so a promotion fetch also waits for the block before it. The memory
   // port holds at most two granted reads in its output register and skid buffer, so a read issued two places after
   // a read issued at or after that time was granted while the burst was ready. Every other migration source may
   // have at most one such read before the burst.
@@ -1817,6 +1818,7 @@
         int passes[3] = '{0, 0, 0};
         bit any = 0;
         if (done_at[before_previous[source]] > ready) ready = done_at[before_previous[source]];
+        if (source == ROT_PROMO && done_at[previous[source]] > ready) ready = done_at[previous[source]];
         if (arrival_of[previous[source]] + 16 > ready) ready = arrival_of[previous[source]] + 16;
         checked++;
         for (int j = previous[source] + 1; j < i; j++)
