@@ -97,7 +97,11 @@ Register port and interrupt
      - level interrupt, the OR of the enabled bits of ``IRQ_STATUS``
 
 The register port answers with no wait state. An access to an address that is not in the
-register map completes with PSLVERR, reads as zero and has no effect.
+register map completes with PSLVERR, reads as zero and has no effect. Every register is a
+32-bit word at an address with bits 1:0 zero. An access with ``i_apb_paddr[1:0]`` not zero
+names no register and is answered the same way, whatever its strobes. It is not rounded
+down to the word, because a driver with a wrong offset should see an error rather than
+reach a register it did not name.
 
 Host address space
 ------------------
@@ -435,6 +439,24 @@ granted in rotation by source (the demotion scanner, the compressor, the promoti
 and the copy writes), so a source that stays ready is passed over at most once by each
 other ready source before it is issued.
 
+Metadata sets under migration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metadata cache holds four entries of each set, a set being the pages whose numbers
+agree in bits 8:0. A migration keeps its page's entry in the cache from its start to its
+commit or abort. Policy migrations hold at most two entries of one set and host-triggered
+migrations (zero-page fills and promotions started by a write) a third, so a set is never
+fully pinned. A migration that would pass these limits is not started. A host write that
+needs it waits and is retried after the next metadata read, metadata write-back or
+migration end in the block, and a policy offer is dropped.
+
+A request to another page of the set takes the fourth entry. While that entry waits for
+its own metadata read, the request waits and is retried in the same way. It also waits
+while the entry is dirty and every write-back buffer is in use, or while 16 metadata reads
+are in flight. Once a migration of the set has ended, a request that waits for the fourth
+entry gets its page's entry within 1,024 cycles, as long as every metadata read is
+answered within 256 cycles.
+
 Commands
 --------
 
@@ -712,7 +734,7 @@ byte address concerned (zero-extended). A record of the metadata cache made at a
 (``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0. A
 ``FATAL_WB`` record carries the DRAM address of the metadata line and ID 0.
 The sources are numbered, lowest first: the host AXI front end, the request pipeline, the
-metadata cache, the allocator, the migration engine, the LZ4 units, and the register block's
+metadata cache, the allocator, the migration engine, and the register block's
 own records (a refused command or ``CTRL.ENABLE`` setting before an INIT failure). The ID
 is the host AXI ID of the request where there is one, and otherwise zero, with these exceptions. A
 ``CMD_REFUSED`` record carries in its ID bit 0 for INIT, bit 1 for FLUSH and bit 2 for a

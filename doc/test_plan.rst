@@ -68,7 +68,12 @@ Top-level tests
        ``frame_exhaust``
    * - metadata cache
      - ``meta_miss_many``, ``meta_writeback``, ``meta_fill_error``, ``meta_invalid``,
-       ``epoch_stamp``
+       ``epoch_stamp``, ``meta_pinned_set`` (two seeds: in each of two rounds, two policy
+       promotions, two write-triggered promotions and four zero-page fills in one set with
+       their frame writes slowed by 400 cycles, beside 600 requests to twelve zero and four
+       hot pages of the set; eight fills, at least four promotions, at least three frames
+       written by migrations at once, every line read back, the model's image check after
+       FLUSH and the written pages hot)
    * - memory port classes
      - ``cap_zero``, ``cap_unlimited``
    * - errors and rejections
@@ -319,6 +324,13 @@ the image check has decoded the extent with liblz4 to the page's data.
        address and every read-only register change nothing and raise no interrupt.
        ``FREE_COUNT`` equals ``POOL_COUNT`` after INIT with ``STACK_DEPTH`` zero, and equals
        ``STACK_DEPTH + CACHED + POOL_COUNT - BUMP`` and the model's count after fills.
+     - 
+   * - ``regs_unaligned``
+     - With the block initialized, disabled and idle, and with an error logged, reads and
+       writes of ones at byte offsets 1 to 3 of 27 words (registers of every kind,
+       ``CMD``, ``CTRL``, ``ERR_CLEAR``, ``IRQ_STATUS`` and ``STAT_LO`` included, and unmapped
+       words). PSLVERR as the model's register map gives it, zero read data with PSLVERR,
+       and every word and ``STATUS`` unchanged afterwards.
      - 
    * - ``err_clear_stream``
      - Sixteen streams of 200 out-of-range reads, one a cycle on IDs 0 to 199, with
@@ -623,23 +635,29 @@ Every test reads every line back against the model and ends with the ownership c
      - demotions of 80 hot pages, 16 pages apart, beside the policy promotions of 12 cold
        pages past the promotion threshold, which start whenever the demotion window is
        closed for a while. AR is held low for 250 to 500 cycles at a time and then ready
-       for one or two cycles, toggled every other cycle (AW on the other cycles), or ready
-       at random 35% of the time (AW 60%). The memory-side monitor tells the scanner
-       (metadata lines in cursor order), the compressor (1 KB blocks of frames) and the
+       for 4 to 10 cycles, toggled every other cycle (AW on the other cycles), or ready
+       at random 35% of the time (AW 60%). While the window is closed only the first
+       pattern is used, so promotion fetches and compressor reads queue up together. The
+       memory-side monitor tells the scanner (metadata lines in cursor order), the
+       compressor (1 KB blocks of frames) and the
        promotion fetch (block starts of the watched extents, a fetch split at 4 KB counted
        once) apart. For blocks 2 and 3 of a page, the cycle by which the burst must be ready
        is bounded from the bursts before it in its stream: the previous burst issued and its
-       data in, and the block two before done, allowing 192 cycles a block. A read issued two
+       data in, and the block two before done (for a promotion fetch the block before, since
+       the decoder has one input slot for promotion jobs), allowing 192 cycles a block. A read issued two
        places after a read issued at or after that cycle was granted while the burst waited,
        because the port holds at most two granted reads, and at most one such read of each
        other migration source may come before the burst. Not checked: blocks 0 and 1, whose
        readiness depends on when the migration engine hands over the page, the scanner as
        the waiting source, and the write side, whose only migration source is the copy
-       writes. The bursts checked and those that met reads of another source are printed.
-       On seeds 1 to 5, 134 to 152 bursts were checked and none met a read of another
-       source granted while it waited, so the bound is not yet under stress. Planted fault
-       M27 in the rotation pointer survives this test (seed 1) and is killed by the memory
-       arbiter's unit testbench.
+       writes. The bursts checked and those that met reads of another source are printed,
+       and each meeting is sampled in ``rotation_cg``. With AR ready for one or two cycles
+       after each stretch, none of 134 to 152 bursts on seeds 1 to 5 met a read of another
+       source. With the present patterns, seeds 1 and 2 each give three such bursts, out of
+       152 and 154 checked. In the coverage build of seed 1 all three are compressor bursts
+       passed by a promotion fetch, and the other pairs of ``rotation_cg.pair`` stay open.
+       Planted fault M27 in the rotation pointer survived this test (seed 1) with the old
+       patterns and is killed by the memory arbiter's unit testbench.
      - 
 
 Demotion cases
@@ -1012,6 +1030,15 @@ not marked required are printed as reported.
      - a request waits at the head of the intake queue with a tag whose error record still
        waits in the backlog of the error log, so the record's ID cannot come from the front
        end
+   * - ``rotation_cg.met``
+     - yes
+     - in ``mig_rotation``, a compressor or promotion-fetch burst that was ready while a read
+       of another migration source was granted, as that test infers readiness from the
+       memory port
+   * - ``rotation_cg.pair``
+     - no
+     - the same, for each pair of waiting and granted source (compressor or promotion fetch
+       waiting, scanner, compressor or promotion fetch granted)
 
 The corner bins are sampled as follows.
 
