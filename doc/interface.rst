@@ -380,16 +380,15 @@ whose policy promotion is in progress, gets its B within 2,000 cycles of its acc
 plus 1,800 cycles for every other migration in progress and every other host write
 without its B at that time. The bound holds whatever host cold reads arrive meanwhile and
 assumes memory answering at the latency of the performance targets. It is derived from the
-order in which the decompressor takes its jobs. The four block jobs of the promotion rank
-with the jobs of host cold reads by age, which the promotion takes when the decompressor
-accepts its first job, so no host job accepted later goes ahead of them. They wait for at
-most eight host jobs already held by the decompressor and for the promotions accepted
-before them. At 128 cycles to decode a job (1 KB at 8 bytes per cycle, half the
-decompressor's rate) and 64 cycles to fetch a block of the promotion, which is fetched only
-once the block before it has been read, one promotion costs 12 x 128 + 4 x 64 = 1,792
-cycles. The frame write of its last block, the metadata commit and the write itself add
-less than 208 cycles. Every migration or write ahead adds at most one more promotion.
-A host cold read accepted while such a promotion decodes may wait for its remaining blocks.
+order in which the decompressor takes its jobs. Host cold reads go ahead of the
+promotion's block jobs until K = 8 host jobs have ended in the promotion's copy phase, and
+the promotion's remaining blocks then go first. At 128 cycles to decode a job (1 KB at
+8 bytes per cycle, half the decompressor's rate) and 64 cycles to fetch a block of the
+promotion, which is fetched only once the block before it has been read, one promotion
+costs (K + 4) x 128 + 4 x 64 = 1,792 cycles. The frame write of its last block, the
+metadata commit and the write itself add less than 208 cycles. Every migration or write
+ahead adds at most one more promotion. A host cold read that arrives after the K-th host
+job of a copy phase may wait for the promotion's remaining blocks.
 
 Demotions may be started while ``CTRL.ENABLE`` is set, the block is not in the fatal
 state, the cap is not zero, more 3 KB extents than ``EXT_LOW_WM`` are free, and free frames

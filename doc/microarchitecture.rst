@@ -407,8 +407,8 @@ zero. Otherwise it is migration class. The copy unit samples the per-slot class 
 write it issues, and the compressor's frame reads follow the cap alone, because a host
 write ends a demotion. A promotion that a host write waits on is urgent: its decoder jobs
 carry the urgent flag, and ``o_dec_urgent`` is raised while it is in its copy phase, so
-the decoder ranks it with host jobs by age and fetches its blocks in the host class. A cap
-of zero alone does not make a promotion urgent, so host cold reads still go ahead of it.
+the decoder puts it ahead of host jobs after a fixed number of them and fetches its blocks
+in the host class. A cap of zero alone does not make a promotion urgent.
 
 Errors and statistics
 ~~~~~~~~~~~~~~~~~~~~~
@@ -929,15 +929,12 @@ match whose source lies more than 16 bytes back reads the history through one of
 ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
 window whose source bytes fall in banks it has not yet given to another match. The window
 ends before the first match that finds no port with its banks free. The host context goes
-first unless an urgent promotion is older, so a host job preempts a policy promotion at
-any cycle and the promotion resumes with its state intact. A job's age is the count of
-jobs accepted before it, taken at intake. The four jobs of a promotion all take the age of
-its first job, because the later ones may wait for room in the promotion queue while host
-jobs are accepted. A promotion job counts as urgent only when the first job of its
-promotion was, and a promotion job that is not urgent ranks as older than every host job
-while ``i_promo_urgent`` is raised. Its age is then not compared, because host jobs that
-passed it as a policy job may have wrapped it. Output lines carry their class, destination
-tag and line index.
+first, so a host job preempts a promotion at any cycle and the promotion resumes with its
+state intact. An urgent promotion, and a policy promotion while ``i_promo_urgent`` is
+raised, goes first once ``URGENT_PASSES`` (8) host jobs have ended while the raise or an
+urgent job was held. The count clears when neither is held, so it spans the copy phase of
+a promotion and bounds the wait of the host write behind it. Output lines carry their
+class, destination tag and line index.
 
 .. list-table::
    :header-rows: 1

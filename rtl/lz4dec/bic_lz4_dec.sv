@@ -8,6 +8,7 @@ module bic_lz4_dec
     parameter int RUN_QUEUE_DEPTH = 16,
     parameter int HOST_CREDITS = 32,
     parameter int PROMO_CREDITS = 16,
+    parameter int URGENT_PASSES = 8,
     parameter logic [SRC_W-1:0] HOST_SRC = RD_SRC_DEC,
     parameter logic [SRC_W-1:0] PROMO_SRC = RD_SRC_DECP
 ) (
@@ -44,14 +45,9 @@ module bic_lz4_dec
   localparam int PUSH_W = $clog2(RUNS + 1);
   localparam int RUN_COUNT_W = $clog2(RUN_QUEUE_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] BLOCK_CREDITS = CREDIT_W'(LINES_PER_BLOCK);
-  localparam int BLOCK_W = $clog2(BLOCKS_PER_PAGE);
+  localparam int PASS_W = $clog2(URGENT_PASSES + 1);
 
   logic [SEQ_NUM_W-1:0] seq_r;
-  logic [BLOCK_W-1:0] promo_jobs_r;
-  logic [SEQ_NUM_W-1:0] promo_seq_r;
-  logic promo_shared_r;
-  logic [SEQ_NUM_W-1:0] promo_seq;
-  dec_job_t promo_job;
   logic [CLASSES-1:0][CREDIT_W-1:0] credit_r;
 
   logic [CLASSES-1:0] job_valid;
@@ -86,6 +82,9 @@ module bic_lz4_dec
   logic [CLASSES-1:0][SEQ_NUM_W-1:0] head_seq;
   logic promo_urgent_r;
   logic promo_urgent;
+  logic urgent_open;
+  logic [PASS_W-1:0] passed_r;
+  logic passed_all;
 
   plan_t plan;
   window_t window;
@@ -95,7 +94,7 @@ module bic_lz4_dec
   assign job_valid[DEC_HOST] = i_host_job_valid;
   assign job_valid[DEC_PROMO] = i_promo_job_valid;
   assign job[DEC_HOST] = i_host_job;
-  assign job[DEC_PROMO] = promo_job;
+  assign job[DEC_PROMO] = i_promo_job;
   assign o_host_job_ready = job_ready[DEC_HOST];
   assign o_promo_job_ready = job_ready[DEC_PROMO];
 
@@ -106,35 +105,6 @@ module bic_lz4_dec
     end else if ((job_valid & job_ready) != '0) begin
       seq_r <= seq_r + 1'b1;
     end
-  end
-
-  // The four jobs of a promotion share the age of its first job, so a host job accepted
-  // while the later ones wait for queue room never ranks ahead of them. The later jobs of
-  // a policy promotion that turns urgent midway stay unmarked, because the shared age may
-  // have wrapped while host jobs passed it, and the raise puts them ahead of host jobs.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      promo_jobs_r   <= '0;
-      promo_shared_r <= 1'b0;
-    end else if (job_valid[DEC_PROMO] && job_ready[DEC_PROMO]) begin
-      promo_jobs_r <= promo_jobs_r + 1'b1;
-      if (promo_jobs_r == '0) begin
-        promo_shared_r <= i_promo_job.urgent;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (job_valid[DEC_PROMO] && job_ready[DEC_PROMO] && promo_jobs_r == '0) begin
-      promo_seq_r <= seq_r;
-    end
-  end
-
-  assign promo_seq = (promo_jobs_r == '0) ? seq_r : promo_seq_r;
-
-  always_comb begin
-    promo_job = i_promo_job;
-    promo_job.urgent = i_promo_job.urgent && (promo_jobs_r == '0 || promo_shared_r);
   end
 
   // input slots and fetch per class
@@ -180,7 +150,7 @@ module bic_lz4_dec
       .i_job_valid  (job_valid[DEC_PROMO]),
       .o_job_ready  (job_ready[DEC_PROMO]),
       .i_job        (job[DEC_PROMO]),
-      .i_seq        (promo_seq),
+      .i_seq        (seq_r),
       .i_boost      (i_promo_urgent),
       .o_req_valid  (o_rd_req_valid[DEC_PROMO]),
       .o_req        (o_rd_req[DEC_PROMO]),
@@ -271,11 +241,26 @@ module bic_lz4_dec
 
   assign promo_urgent = info_valid[DEC_PROMO] && (info[DEC_PROMO].urgent || promo_urgent_r);
 
-  // A policy promotion that an urgent one waits behind ranks as older than every host job,
-  // so its age, which may have wrapped while host jobs passed it, is never compared.
+  // Host jobs preempt an urgent promotion, as they do a policy one, until URGENT_PASSES of
+  // them have ended in its copy phase. From then on its blocks go first, which bounds the wait
+  // of the host write behind it.
+  assign urgent_open = promo_urgent_r || (info_valid[DEC_PROMO] && info[DEC_PROMO].urgent);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else if (!urgent_open) begin
+      passed_r <= '0;
+    end else if (info_pop[DEC_HOST] && !passed_all) begin
+      passed_r <= passed_r + 1'b1;
+    end
+  end
+
+  assign passed_all = (passed_r == PASS_W'(URGENT_PASSES));
+
+  // the promotion always compares older, so the urgent input alone decides the order
   assign head_seq[DEC_HOST] = info[DEC_HOST].seq;
-  assign head_seq[DEC_PROMO] = info[DEC_PROMO].urgent ? info[DEC_PROMO].seq :
-      info[DEC_HOST].seq - 1'b1;
+  assign head_seq[DEC_PROMO] = info[DEC_HOST].seq - 1'b1;
 
   // window planning, execution and line assembly
   bic_lz4_dec_plan #(
@@ -287,7 +272,7 @@ module bic_lz4_dec
       .i_heads (run_heads),
       .o_pop   (run_pop),
       .i_seq   (head_seq),
-      .i_urgent(promo_urgent),
+      .i_urgent(promo_urgent && passed_all),
       .o_plan  (plan)
   );
 
@@ -341,6 +326,10 @@ module bic_lz4_dec
         credit_r[c] <= CREDIT_W'((c == DEC_HOST) ? HOST_CREDITS : PROMO_CREDITS))
     else $error("bic_lz4_dec: more line credits than the destination holds");
   end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed_r <= PASS_W'(URGENT_PASSES))
+  else $error("bic_lz4_dec: more host jobs passed an urgent promotion than allowed");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !o_line_valid ||
       o_line.cls != o_done.cls || o_line.tag != o_done.tag)
