@@ -349,11 +349,13 @@ Ports and structure
        reads. A promotion took its age job by job, and its later jobs entered the
        decompressor only as room freed in the promotion queue, so host jobs accepted after
        the write ranked ahead of them. Each promotion took longer than the gap between
-       writes, and the last write waited 5,239 cycles. A policy promotion boosted by an
-       urgent one compared an age that host jobs could have wrapped.
-     - unbounded wait
-     - The four jobs of a promotion share the age of its first job. A boosted policy
-       promotion ranks ahead of host jobs without an age compare. The bound on a write
-       that waits on a promotion is in the specification.
+       writes, and the last write waited 5,239 cycles. Ranking the promotion by the age of
+       its first job bounded the write but made a host cold read issued during the
+       promotion wait for its older blocks (first data after 202 to 214 cycles against 160).
+     - unbounded wait, target missed
+     - Host jobs go ahead of an urgent promotion until eight of them have ended in its
+       copy phase, and its remaining blocks then go first, so no age is compared. The bound
+       on a write that waits on a promotion is in the specification and counts those eight
+       jobs.
      - top: ``cold_promote_starve`` (each write against the bound), ``cold_latency_urgent``
        (cold reads during such a promotion)

@@ -761,9 +761,9 @@ same target.
        after the promotion has started
      - O4, B1
    * - ``cold_latency_urgent``
-     - first data per corpus while the promotion of a text page that a host write started
-       decodes (the read is issued 20 cycles after the promotion's first fetch beat), and
-       the write OKAY
+     - first data per corpus within 160 cycles while the promotion of a text page that a
+       host write started decodes (the read is issued 20 cycles after the promotion's first
+       fetch beat and goes ahead of the promotion's blocks), and the write OKAY
      - O4, B1, P12
    * - ``cold_latency_match4``
      - first data of a block of 4-byte matches without literals, at its first and last
