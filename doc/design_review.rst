@@ -317,3 +317,13 @@ Ports and structure
        and a grant with another tag streams its burst from its first beat.
      - top: ``zero_random``, ``hot_random`` and ``write_queue_latency`` mix parked and hot
        writes and check every line; no test targets the case alone
+   * - P10
+     - Host hot traffic keeps one lookup in stage 1 every cycle while the scanner wants a
+       demotion. The cleaning walk stepped only in cycles without a lookup, so the entry of
+       a page written once as a zero page stayed dirty in the cache. The scanner read the
+       stale zero entry from DRAM on every pass and never offered the page, and no
+       demotion ran while the watermarks asked for one.
+     - hang
+     - The walk passes clean sets in any cycle, steps in hold cycles without a fill, and
+       after 15 cycles without a step raises hold for one cycle to take a bubble.
+     - top: ``parked_migration_throughput`` (second phase)

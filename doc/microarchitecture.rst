@@ -215,11 +215,14 @@ stage 3 and the write-back path present ``MIG`` incompressible as none while the
 set.
 
 While the policy's demotion scanner is active (``i_clean``), ``bic_meta_flush`` also runs a
-cleaning walk. It takes a stage 1 slot only in a cycle without hold and without a request,
-and injects the same flush step that FLUSH uses, which writes back one dirty way and
-clears its dirty bit but leaves it valid. The walk wraps over the sets and starts a step
-only while two write-back slots are free, because the op in stage 2 may take one for a
-dirty victim. An entry cleaned this way can be dirtied and written back again before the
+cleaning walk. It takes a stage 1 slot in a cycle without a request, or in a hold cycle
+without a fill, and injects the same flush step that FLUSH uses, which writes back one
+dirty way and clears its dirty bit but leaves it valid. A set without dirty ways is passed
+in any cycle. Host lookups at one per cycle leave no such slot, so after 15 cycles without
+one the walk raises hold for a single cycle. Without that bubble an entry dirtied under
+full-rate traffic never reached DRAM, and the scanner never saw its page. The walk wraps
+over the sets and starts a step only while two write-back slots are free, because the op
+in stage 2 may take one for a dirty victim. An entry cleaned this way can be dirtied and written back again before the
 first write has its B. ``bic_meta_wb`` therefore records, for each slot, the older slots of
 the same page and holds its request until all of them have their B, because the memory
 port may reorder two writes to one address. A slot waiting this way is busy, so the

@@ -61,6 +61,7 @@ module bic_meta_cache
   logic                                      flush_active;
   logic        [     SET_W-1:0]              flush_set;
   logic        [ META_WAYS-1:0]              flush_dirty;
+  logic                                      clean_bubble;
 
   // stage 1
   kind_e                                     s1_kind;
@@ -209,12 +210,13 @@ module bic_meta_cache
       .o_set          (flush_set),
       .o_inject       (flush_inject),
       .o_way          (flush_way),
+      .o_bubble       (clean_bubble),
       .o_done         (o_flush_done)
   );
 
   // a fill or a flush step needs a bubble in stage 1; the pipeline loads its stage 1
   // register a cycle ahead, so it is told of the bubble in the cycle before
-  assign hold_nxt = i_rst_n && !i_init && (fill_pending_nxt || flush_active || i_flush);
+  assign hold_nxt = i_rst_n && !i_init && (fill_pending_nxt || flush_active || i_flush || clean_bubble);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin

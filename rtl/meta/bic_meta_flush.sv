@@ -20,10 +20,12 @@ module bic_meta_flush
     output logic [     SET_W-1:0] o_set,
     output logic                  o_inject,
     output logic [     WAY_W-1:0] o_way,
+    output logic                  o_bubble,
     output logic                  o_done
 );
 
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(META_SETS - 1);
+  localparam int STARVE_W = 4;
 
   logic                 active_r;
   logic                 scan_done_r;
@@ -33,10 +35,11 @@ module bic_meta_flush
   logic [META_WAYS-1:0] candidates;
   logic                 slot_ok;
   logic                 step;
+  logic [  STARVE_W-1:0] starve_r;
 
   // One dirty way per bubble, a write-back slot kept for the step already in stage 2. The
-  // cleaning walk runs only in cycles without a lookup and always leaves one slot for the
-  // op in stage 2, which may evict a dirty way.
+  // cleaning walk writes back in cycles without a lookup or fill and always leaves one slot
+  // for the op in stage 2, which may evict a dirty way.
   assign candidates = i_dirty_ways & ~mask_r;
 
   always_comb begin
@@ -44,12 +47,28 @@ module bic_meta_flush
       step = i_hold && !i_fill_pending && !scan_done_r;
       slot_ok = i_s2_flush ? (i_wb_free_count > WB_COUNT_W'(1)) : (i_wb_free_count != '0);
     end else begin
-      step = i_clean && i_free_cycle;
+      step = i_clean && ((candidates == '0) || (i_hold ? !i_fill_pending : i_free_cycle));
       slot_ok = i_wb_free_count > WB_COUNT_W'(1);
     end
   end
 
   assign o_inject = step && (candidates != '0) && slot_ok;
+
+  // Lookups at full rate leave the cleaning walk no free cycle, and an entry that stays
+  // dirty is never seen by the demotion scanner. The walk passes clean sets at once and
+  // asks for a one-cycle bubble after 15 cycles without one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      starve_r <= '0;
+    end else if (o_inject || active_r || !i_clean || (candidates == '0)) begin
+      starve_r <= '0;
+    end else if (starve_r != '1) begin
+      starve_r <= starve_r + 1'b1;
+    end
+  end
+
+  assign o_bubble = !active_r && i_clean && (candidates != '0) && slot_ok && !i_hold &&
+      (starve_r == '1);
 
   always_comb begin
     o_way = '0;
@@ -98,7 +117,7 @@ module bic_meta_flush
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_inject |-> (i_hold && active_r) || (i_free_cycle && !active_r))
+      o_inject |-> (i_hold && !i_fill_pending) || (i_free_cycle && !active_r))
   else $error("bic_meta_flush: step outside a flush bubble or a free cycle");
 `endif
 
