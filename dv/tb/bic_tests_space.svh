@@ -235,6 +235,9 @@
     longint unsigned count_now;
     longint probe_worst = 0;
     longint due;
+    longint baseline_start;
+    longint baseline_stall;
+    real baseline_rate;
     bit [31:0] pool[4];
     bit [31:0] free_before;
     bit [31:0] free_now;
@@ -269,6 +272,15 @@
       cold_readers_run();
     join_none
     env.wait_cycles(2000);
+
+    // the same traffic with no write parked, as the baseline of the first phase
+    baseline_start = cycle;
+    env.wait_cycles(8000);
+    hot_window(baseline_start, cycle, baseline_rate, baseline_stall);
+    $display("MEASURE %-44s %8.2f %% (reported only)", "cold reads without a parked write, hot rate",
+             100.0 * baseline_rate);
+    $display("MEASURE %-44s %8.2f cycles (reported only)", "cold reads without a parked write, hot stall",
+             real'(baseline_stall));
 
     // A threshold of zero promotes the next cold page read, so no reader read may be in the pipeline meanwhile.
     cold_readers_paused = 1;
