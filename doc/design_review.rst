@@ -287,7 +287,9 @@ Ports and structure
        releases with its pin set.
      - metadata cache unit: ``pin_refused`` and the random tests, which refuse pins in
        stage 3; top: ``demote_repin`` (seed 1 reaches the window and fails without the
-       fix)
+       fix) and ``demote_watermarks`` seed 1, whose write to cold page 50 was retried for
+       ever after a pin refused two cycles behind the page's commit, and which passes
+       with the fix alone added to that tree
    * - P7
      - A host write parks on a demotion during its commit drain, and its counted lookup
        sets the written flag. The demotion finds the page over 3 KB and its commit writes
