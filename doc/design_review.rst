@@ -329,3 +329,25 @@ Ports and structure
      - The walk passes clean sets in any cycle, steps in hold cycles without a fill, and
        after 15 cycles without a step raises hold for one cycle to take a bubble.
      - top: ``parked_migration_throughput`` (second phase)
+   * - P11
+     - A write reaches a page just after its demotion commits and parks on the
+       write-triggered promotion that follows. The DRAM model answers each extent fetch
+       4,000 cycles late, so the promotion copies for 16,500 cycles. Once the write is 6,145
+       loads behind, the hazard table's age stop closes intake, and every host request
+       waits 9,269 cycles for that one promotion.
+     - stall
+     - None yet. A wider sequence number only moves the stop. Marking an entry that
+       reaches the age limit as older than every later load, in the compare and in the
+       replay pick, would remove it.
+     - top: ``parked_migration_throughput`` (second phase, fails)
+   * - P12
+     - With 24 host cold reads of one line or one block open, their read buffer blocks are
+       reserved from acceptance until their decode ends. A read at the head of AR that finds
+       no free block of its size holds the channel, and hot reads behind it wait although
+       they do not need the decompressor. AR was held in about 80% of cycles, mostly for
+       want of a block, and hot traffic reached 34% of port bandwidth without any migration
+       and 29% with a write parked on a policy promotion.
+     - target missed
+     - None yet. Reserving a cold read's buffer space when its decode job is admitted,
+       not at acceptance, would leave the buffer to hot reads while cold reads wait.
+     - top: ``parked_migration_throughput`` (first phase, fails)
