@@ -35,7 +35,7 @@ module bic_meta_flush
   logic [META_WAYS-1:0] candidates;
   logic                 slot_ok;
   logic                 step;
-  logic [  STARVE_W-1:0] starve_r;
+  logic [ STARVE_W-1:0] starve_r;
 
   // One dirty way per bubble, a write-back slot kept for the step already in stage 2. The
   // cleaning walk writes back in cycles without a lookup or fill and always leaves one slot
