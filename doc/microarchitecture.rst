@@ -154,8 +154,9 @@ handed out in aligned blocks of the next power of two at or above the beat count
 free bitmap whose lowest and highest free block of every size are registered each cycle.
 Blocks are freed out of order, so a parked request never blocks the others. Per-ID order
 is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. Both
-halves take their free tag, this chain and the round-robin choice of the next response from
-one ``bic_host_axi_order`` instance each. A
+halves take their free tag, this chain, the ID of each tag and the round-robin choice of the
+next response from one ``bic_host_axi_order`` instance each. The request checks, the buffer
+block allocator and the block type and masks are shared by the two halves as well. A
 hot read beat that arrives for the tag at the head of R goes straight from the memory
 port's broadcast register to the R output register. Rejected requests take a tag for
 ordering but no buffer space, and their beats are generated or discarded on the fly.
@@ -177,9 +178,13 @@ register is empty. A beat that the head can take goes past the hold register, so
 accepted in the cycle of its last W handshake and the hot-hit latency is unchanged. A beat
 that the head cannot take at once, for lack of a buffer block, a write tag or intake room,
 is kept in the hold register with the value of ``CTRL.ENABLE`` at its handshake, and WREADY
-falls. While a last beat waits there, a read taken on AR goes to the held register and
-stays there until that beat is taken, and the write is not deferred for it, so the read is
-placed after the write.
+falls. A read taken on AR while a last beat waits there is younger than that write, and the
+write is not deferred for it. When the read is to the same page, it goes to the held
+register and stays there until the beat is taken, so it is placed after the write. A read
+of another page goes into the read half at once, because the two can meet only through
+data of one page. The exception is a write that will be rejected, which holds back every
+later read, so that the error log keeps acceptance order. A write waits there for a write
+tag when BREADY is held low, and reads then keep their full rate (``perf_write_tags_full``).
 
 The write data path toward the memory port (grant queue, first-beat prefetch and output
 queue) is in ``bic_host_axi_stream``. The pipeline names its stage 2
@@ -682,8 +687,8 @@ read, because a ready entry is never loaded and intake stops while the log's bac
 a record.
 
 ``make size`` was run on the tree before and after the copies were added. A separate
-run of the same passes, made outside ``make size``, read ``bic_host_port`` alone (with
-``COLD_WRITE_PROMOTE`` set as in ``bic_top``) and kept its children as modules. The
+run of the same passes, made outside ``make size``, read ``bic_host_port`` alone and kept
+its children as modules. The
 figures are generic gates (every cell other than a macro) and flop bits.
 
 .. list-table::
@@ -927,9 +932,15 @@ match whose source lies more than 16 bytes back reads the history through one of
 ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
 window whose source bytes fall in banks it has not yet given to another match. The window
 ends before the first match that finds no port with its banks free. The host context goes
-first unless an urgent promotion is older, so a host job preempts a promotion at any cycle
-and the promotion resumes with its state intact. Output lines carry their class,
-destination tag and line index.
+first unless an urgent promotion is older, so a host job preempts a policy promotion at
+any cycle and the promotion resumes with its state intact. A job's age is the count of
+jobs accepted before it, taken at intake. The four jobs of a promotion all take the age of
+its first job, because the later ones may wait for room in the promotion queue while host
+jobs are accepted. A promotion job counts as urgent only when the first job of its
+promotion was, and a promotion job that is not urgent ranks as older than every host job
+while ``i_promo_urgent`` is raised. Its age is then not compared, because host jobs that
+passed it as a policy job may have wrapped it. Output lines carry their class, destination
+tag and line index.
 
 .. list-table::
    :header-rows: 1

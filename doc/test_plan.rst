@@ -81,13 +81,19 @@ Top-level tests
    * - reset
      - ``reset_mid_traffic``, ``reset_first_cycle`` (three seeds)
    * - targets
-     - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``
+     - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``, ``perf_write_tags_full``
    * - migrations
      - ``demote_write_race`` (its metadata never reaches DRAM, so the scanner finds no page
        to demote), ``mig_race`` (two seeds: 32 pages written back, demoted while the host
        reads and writes them, then promoted by the policy and by writes; at least one
        demotion, one abandoned demotion and one promotion, every line read back, ownership
        after FLUSH)
+
+``perf_write_tags_full`` runs random single-beat hot reads and writes over 256 cached pages
+with AR and W kept busy and BREADY high on 5% of cycles, so every write tag stays busy and
+the last W beat of each write waits for one. It prints the share of cycles with every write
+tag busy, the read and write beat rates and the mean added latency of the reads. These
+figures are reported, and the test checks every read against the model.
 
 Cold reads and promotion
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -157,9 +163,10 @@ image check.
      - O4, L3
    * - ``cold_promote_starve``
      - sixteen writes to cold pages, 400 cycles apart, under a steady stream of host cold
-       reads of one and sixteen beats: every write OKAY within the watchdog's 20,000
-       cycles, the worst time printed
-     - O4
+       reads of one and sixteen beats: every write OKAY within the specification's bound
+       of 2,000 cycles plus 1,800 for every earlier write still without its B, the worst
+       time printed with its bound
+     - O4, P12
    * - ``cold_promote_many``
      - one-line writes to 16 cold pages back to back on eight IDs, twice, so more
        write-triggered promotions are waiting than the engine has slots: every write OKAY
@@ -202,7 +209,13 @@ Review findings and targets
        tags reused, the first record must be the lone rejection that opened the storm, the
        last must be the cause, ID and address of one failed request or of an entry fill, and
        ``ERR_COUNT`` must lie between the number of failed requests and that number plus one
-       fill record per invalid-entry access, without ``OVERFLOW``.
+       fill record per invalid-entry access, without ``OVERFLOW``. Then 16 rounds of 24
+       single-beat reads that fail in memory, with a write to an invalid entry sent 20 to 35
+       cycles after them and one more write with another ID sent when its B arrives. The
+       read errors are logged on consecutive cycles, so the failed write's record waits in
+       the backlog of the error log while the next write takes its tag. The last record
+       must name one of the failed requests, with the right ID. The rounds are there to reach
+       the cover point ``bic_host_pipe.backlog_tag_reused``.
      - 
    * - ``parked_throughput``
      - Two writes park on a zero-page fill whose write B the DRAM model holds for 4,000
@@ -254,6 +267,33 @@ Review findings and targets
        slot's operation is held. Every read is checked against the model, the demoted tiers
        against liblz4, and ownership after every FLUSH.
      - L3
+
+   * - ``rw_same_cycle``
+     - 160 pairs of a write and a read of one line, the read handed to the port 0 to 3
+       cycles after the write, on hot pages with partial strobes and on new zero pages. At
+       least one pair in eight must be accepted in one cycle, and every read must return
+       the write.
+       On seed 1, 40 pairs were accepted in one cycle.
+     - 
+   * - ``parked_write_pair``
+     - 48 writes of one to four beats to new zero pages, each followed within five cycles by
+       two hot writes on other IDs, while the DRAM model answers frame writes 150 cycles
+       late. Every line is read back and the frames are checked after FLUSH.
+     - P9
+   * - ``init_wb_pending``
+     - six pages of one metadata set are written, cleaned by the walk, written again and
+       evicted while every metadata write is answered 400 cycles late. With ENABLE clear and
+       the host idle, INIT is written until it is taken, six rounds. It must not be taken
+       while a memory transfer is outstanding in the cycle before its access phase, and the
+       entries of the pages must be zero in DRAM once it completes.
+     - P8
+   * - ``demote_write_incompressible``
+     - one random page demoted alone per round, with a write placed after its last frame
+       beat, first every 100 cycles until a write no longer abandons the demotion (counter
+       12), then by bisection to the last cycle that does, then on each cycle from three
+       before to three after it. The write is OKAY, no demotion commits, and after FLUSH
+       the page is hot with ``MIG`` 0.
+     - P7
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.
@@ -437,7 +477,7 @@ is checked by the tests below.
      - ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``, ``fatal_stops_migration``,
        ``fatal_spill_stops_migration``
    * - counters 0, 1, 3, 4, 6 to 9, 14
-     - ``stats_basic``, ``frame_exhaust``
+     - ``stats_basic``, ``frame_exhaust``, ``stress_mixed`` (counter 14)
    * - counters 2, 5, 10
      - ``cold_read_corpus``, ``cold_promote_write``, ``stats_codec_read``
    * - counters 11, 12
@@ -499,7 +539,9 @@ Every test reads every line back against the model and ends with the ownership c
      - 
    * - ``demote_write_mid``
      - writes and reads at random delays of up to 120 cycles to 24 pages while they are
-       demoted, with busy memory and host timing; abandoned demotions are counted
+       demoted, with busy memory and host timing, then a write to every page once a
+       demotion has started its frame read with the host idle, its own page first.
+       Counter 12 must have moved.
      - O1, O3, S1
    * - ``demote_evict_pressure``
      - 16 pages 512 apart, so they share a metadata set, demoted while reads and writes to
@@ -612,7 +654,9 @@ Demotion cases
    * - every corpus class demoted and written back to hot
      - ``demote_corpus``, ``demote_limits``, ``demote_one_mb``, ``refill_many_pools``
    * - a write in the frame read, compression, extent write and commit drain
-     - ``demote_write_phase`` (placed), ``demote_write_mid`` (random delays)
+     - ``demote_write_phase`` (placed), ``demote_write_mid`` (random delays, then placed at a
+       frame read), ``demote_write_incompressible`` (each cycle around the end of a
+       demotion that marks the page incompressible)
    * - eviction pressure on entries under migration
      - ``demote_evict_pressure``
    * - compressed tier full with demotions pending
@@ -670,8 +714,10 @@ FLUSH is written while traffic is in flight and must be refused, logged with cau
 and checked, and the test ends by reading every line of the 41 pages. Every read is
 compared with the model, and the 20,000-cycle watchdog stops the test on a hang. At the
 end, cold reads, promotions and demotions must each have happened, with no migration error
-and ``IRQ_STATUS.ALLOC_FAIL`` clear. A policy migration may still be refused without a
-record, so statistics counter 14 is printed and not judged.
+and ``IRQ_STATUS.ALLOC_FAIL`` clear. Statistics counter 14 must have moved by exactly the
+refusals that the model counts for host writes. With every page fitting a frame above the
+reserve and 48 extents in every class for 41 pages, no rule of the specification lets the
+allocator refuse a policy migration here.
 
 .. list-table::
    :header-rows: 1
@@ -714,6 +760,11 @@ same target.
        the promotion's fetch has returned); on lines 15, 31 and 63 the cap drops to zero
        after the promotion has started
      - O4, B1
+   * - ``cold_latency_urgent``
+     - first data per corpus while the promotion of a text page that a host write started
+       decodes (the read is issued 20 cycles after the promotion's first fetch beat), and
+       the write OKAY
+     - O4, B1, P12
    * - ``cold_latency_match4``
      - first data of a block of 4-byte matches without literals, at its first and last
        line in each block position
@@ -838,7 +889,9 @@ Cover points
 ~~~~~~~~~~~~
 
 The testbench samples cover groups (``dv/tb/bic_cover.svh``) on the ports of ``bic_top`` and
-on the reference model, never on signals inside the design. A request is sampled with the
+on the reference model, never on signals inside the design. A case that cannot be seen at
+the ports is a cover property at the end of the design module that holds the state, named
+after the module and its label, with the single bin ``hit``. A request is sampled with the
 tier that the model holds for its page just before the request is accepted, and a response
 when its last beat or its B is taken. ``make coverage`` builds with Verilator's user
 coverage as well, merges the bins of every test and prints each cover point with its bins
@@ -896,6 +949,18 @@ not marked required are printed as reported.
    * - ``corner_cg.corner``
      - yes
      - the corner cases of the requirements, as listed below
+   * - ``bic_host_axi.read_passes_write``
+     - yes
+     - a read is accepted while the last W beat of an earlier write waits for a tag, buffer
+       space or intake room
+   * - ``bic_host_axi.read_waits_for_write``
+     - yes
+     - a read of the page of such a write is taken on AR and waits for the write
+   * - ``bic_host_pipe.backlog_tag_reused``
+     - yes
+     - a request waits at the head of the intake queue with a tag whose error record still
+       waits in the backlog of the error log, so the record's ID cannot come from the front
+       end
 
 The corner bins are sampled as follows.
 

@@ -346,6 +346,8 @@
     longint unsigned page;
     longint unsigned start[STATS];
     longint unsigned value;
+    longint unsigned refused_base;
+    longint unsigned refused_model;
     int unsigned roll;
     int unsigned low_wm;
     host_txn txn;
@@ -375,6 +377,7 @@
     end
     for (int n = 0; n < int'(PAGES) - 30; n++) pages.push_back(600 + 3 * n);
     for (int n = 0; n < STATS; n++) read_stat(n, start[n]);
+    refused_base = bm_alloc_refused();
 
     for (int phase = 0; phase < PHASES && !stop_requested; phase++) begin
       apb.write(REG_THRESH, {18'd0, 6'(phase % 2 ? 8 : 63), 2'd0, 6'(layout.promote_threshold)});
@@ -416,6 +419,11 @@
       tb_error("stress traffic made no cold read, promotion or demotion");
     if (start[STAT_MIG_ERROR] != 0) tb_error($sformatf("%0d migrations aborted by an error", start[STAT_MIG_ERROR]));
 
-    // a policy migration may be refused without a record, but a host write never is here
+    // Every page fits a frame above the reserve and every extent class holds more items than there are pages, so
+    // no rule of the allocator refuses a policy migration here either, and the counter must match the model.
+    refused_model = bm_alloc_refused() - refused_base;
+    if (start[STAT_ALLOC_REFUSED] != refused_model)
+      tb_error($sformatf("allocation refusals counter moved by %0d, model expects %0d", start[STAT_ALLOC_REFUSED],
+                         refused_model));
     irq_status_expect(5'(1 << IRQ_ALLOC_FAIL), 0, "end of stress");
   endtask

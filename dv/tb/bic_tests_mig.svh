@@ -516,7 +516,37 @@
       env.wait_cycles(4);
       expect_last_error(first.cause, first.id, first.addr, $sformatf("storm %0d, quiet error after it", round));
     end
+
+    // A run of read errors logs one record per cycle, so a write to an invalid entry that fails
+    // inside the run waits in the log's backlog. The next write, sent once that one has its B,
+    // takes the same tag with another ID while the record still waits. The record must still
+    // carry the ID of the failed write.
     quiet_knobs();
+    for (int round = 0; round < 16 && !stop_requested; round++) begin
+      storm_error errors[$];
+      storm_error failed;
+      int unsigned write_id = $urandom_range(255, 0);
+      apb.write(REG_ERR_CLEAR, 1);
+      for (int i = 0; i < 24; i++) begin
+        storm_error error = make_error(6, $urandom_range(255, 0), 0, $urandom_range(2, 1), 5);
+        host.submit(error.txn);
+        errors.push_back(error);
+      end
+      env.wait_cycles(20 + round);
+      failed = make_error(5, write_id, meta_pages[$urandom_range(7, 0)], 0, 0);
+      host.submit(failed.txn);
+      errors.push_back(failed);
+      wait_txn(failed.txn);
+      host.submit(make_write(line_addr(5 + round % 4, $urandom_range(63, 0)), 0, BURST_INCR, (write_id + 1) % 256));
+      env.wait_host_idle();
+      env.wait_cycles(10);
+      match_record(1, errors, $sformatf("backlog round %0d", round));
+      foreach (errors[i]) check_txn_resp(errors[i].txn, RESP_SLVERR, $sformatf("backlog round %0d", round));
+      apb.read(REG_ERR_COUNT, count);
+      if (count[15:0] < errors.size() || count[15:0] > errors.size() + 1 || count[31])
+        tb_error($sformatf("backlog round %0d: ERR_COUNT %h after %0d errors", round, count, errors.size()));
+    end
+
     mem.clear_errors();
     for (int p = 1; p <= 8; p++) read_now(line_addr(p, 0), 63);
     ownership_check("end of test");
@@ -687,7 +717,6 @@
 
   // demotion and policy
 
-  localparam int STAT_DEMOTE_ABORTED = 12;
   localparam bit [27:0] WATERMARK_MAX = 28'hfff_ffff;
 
   longint unsigned demote_pages[$];
@@ -924,16 +953,37 @@
     demote_cycle("second pass");
   endtask
 
-  // host writes land at random delays while pages are being demoted
+  // A frame read that the memory port carries while no host request is outstanding belongs to a demotion.
+  task automatic wait_demotion_read(output bit seen, output longint unsigned frame_addr,
+                                    input int unsigned limit = 60000);
+    longint unsigned low = longint'(layout.pool_base[0]) * 512;
+    longint unsigned high = low + longint'(layout.pool_count[0]) * 4096;
+    seen = 0;
+    frame_addr = 0;
+    for (int unsigned waited = 0; waited < limit && !seen && !stop_requested; waited++) begin
+      @(posedge env.host_vif.clk);
+      seen = mem.vif.arvalid && mem.vif.arready && host.pending == 0 && longint'(mem.vif.araddr) >= low &&
+             longint'(mem.vif.araddr) < high;
+      if (seen) frame_addr = longint'(mem.vif.araddr) & ~64'hfff;
+    end
+  endtask
+
+  // Host writes land at random delays while pages are being demoted. A last round then writes every page once the
+  // scanner has started a demotion's frame read with the host idle, long before its extent B, so at least that
+  // demotion must be abandoned whatever the random delays did.
   task automatic demote_write_mid();
     longint unsigned count_base;
     longint unsigned moved;
     longint unsigned aborted;
+    longint unsigned aborted_end;
+    longint unsigned frame_addr;
+    longint unsigned order[$];
+    bit seen;
     demote_start(1024, 96, 24);
     write_corpora(100, 4, 400);
     ownership_check("before demotion");
     read_stat(STAT_DEMOTE, count_base);
-    read_stat(STAT_DEMOTE_ABORTED, aborted);
+    read_stat(STAT_DEMOTE_ABORT, aborted);
     busy_knobs();
     demotion_on();
     for (int i = 0; i < 600 && !stop_requested; i++) begin
@@ -946,10 +996,33 @@
       env.wait_cycles($urandom_range(120, 0));
     end
     env.wait_host_idle();
+
+    // placed round
+    foreach (demote_pages[i]) begin
+      while (host.pending >= 8 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(make_write(line_addr(demote_pages[i], $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1));
+    end
+    env.wait_host_idle();
+    wait_demotion_read(seen, frame_addr);
+    if (!seen) tb_error("no demotion read a frame after every page was written");
+
+    // the scanner offers a page only once its entry is clean in DRAM, so the entry names the page of the frame
+    foreach (demote_pages[i])
+      if (entry_tier(demote_pages[i]) == TIER_HOT && longint'(dram_entry(demote_pages[i]) >> 8 & 128'h7ff_ffff) * 512 ==
+          frame_addr)
+        order.push_front(demote_pages[i]);
+      else order.push_back(demote_pages[i]);
+    foreach (order[i]) begin
+      while (host.pending >= 8 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(make_write(line_addr(order[i], $urandom_range(63, 0)), 0, BURST_INCR, i % 8, 1));
+    end
+    env.wait_host_idle();
+
     demotion_settle(count_base, moved);
     demotion_off();
-    read_stat(STAT_DEMOTE_ABORTED, count_base);
-    tb_note($sformatf("%0d demotions committed, %0d abandoned by a write", moved, count_base - aborted));
+    read_stat(STAT_DEMOTE_ABORT, aborted_end);
+    tb_note($sformatf("%0d demotions committed, %0d abandoned by a write", moved, aborted_end - aborted));
+    if (aborted_end == aborted) tb_error("no demotion was abandoned by a write");
     quiet_knobs();
     read_every_line(demote_pages);
     ownership_check("after writes during demotion");
