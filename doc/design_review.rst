@@ -376,7 +376,7 @@ Ports and structure
        write-triggered promotion that follows. The DRAM model answers each extent fetch
        4,000 cycles late, so the promotion copies for 16,500 cycles. Once the write is 6,145
        loads behind, the hazard table's age stop closes intake, and every host request
-       waits 9,269 cycles for that one promotion.
+       waits over 9,000 cycles for that one promotion.
      - stall
      - None yet. A wider sequence number only moves the stop. Marking an entry that
        reaches the age limit as older than every later load, in the compare and in the
@@ -388,7 +388,7 @@ Ports and structure
        no free block of its size holds the channel, and hot reads behind it wait although
        they do not need the decompressor. AR was held in about 80% of cycles, mostly for
        want of a block, and hot traffic reached 34% of port bandwidth without any migration
-       and 29% with a write parked on a policy promotion.
+       and 29 to 32% with a write parked on a policy promotion.
      - target missed
      - None yet. Reserving a cold read's buffer space when its decode job is admitted,
        not at acceptance, would leave the buffer to hot reads while cold reads wait.
