@@ -295,7 +295,9 @@ Ports and structure
        releases with its pin set.
      - metadata cache unit: ``pin_refused`` and the random tests, which refuse pins in
        stage 3; top: ``demote_repin`` (seed 1 reaches the window and fails without the
-       fix)
+       fix) and ``demote_watermarks`` seed 1, whose write to cold page 50 was retried for
+       ever after a pin refused two cycles behind the page's commit, and which passes
+       with the fix alone added to that tree
    * - P7
      - A host write parks on a demotion during its commit drain, and its counted lookup
        sets the written flag. The demotion finds the page over 3 KB and its commit writes
@@ -376,3 +378,35 @@ Ports and structure
      - wrong value
      - The high bits latched at the access phase are taken from the setup phase as well.
      - not tested; a carry out of the low word needs 2^32 events
+   * - P15
+     - Host hot traffic keeps one lookup in stage 1 every cycle while the scanner wants a
+       demotion. The cleaning walk stepped only in cycles without a lookup, so the entry of
+       a page written once as a zero page stayed dirty in the cache. The scanner read the
+       stale zero entry from DRAM on every pass and never offered the page, and no
+       demotion ran while the watermarks asked for one.
+     - hang
+     - The walk passes clean sets in any cycle, steps in hold cycles without a fill, and
+       after 15 cycles without a step raises hold for one cycle to take a bubble.
+     - top: ``parked_migration_throughput`` (second phase)
+   * - P16
+     - A write reaches a page just after its demotion commits and parks on the
+       write-triggered promotion that follows. The DRAM model answers each extent fetch
+       4,000 cycles late, so the promotion copies for 16,500 cycles. Once the write is 6,145
+       loads behind, the hazard table's age stop closes intake, and every host request
+       waits over 9,000 cycles for that one promotion.
+     - stall
+     - None yet. A wider sequence number only moves the stop. Marking an entry that
+       reaches the age limit as older than every later load, in the compare and in the
+       replay pick, would remove it.
+     - top: ``parked_migration_throughput`` (second phase, fails)
+   * - P17
+     - With 24 host cold reads of one line or one block open, their read buffer blocks are
+       reserved from acceptance until their decode ends. A read at the head of AR that finds
+       no free block of its size holds the channel, and hot reads behind it wait although
+       they do not need the decompressor. AR was held in about 80% of cycles, mostly for
+       want of a block, and hot traffic reached 34% of port bandwidth without any migration
+       and 29 to 32% with a write parked on a policy promotion.
+     - target missed
+     - None yet. Reserving a cold read's buffer space when its decode job is admitted,
+       not at acceptance, would leave the buffer to hot reads while cold reads wait.
+     - top: ``parked_migration_throughput`` (first phase, fails)
