@@ -245,6 +245,7 @@ module bic_lz4_dec
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_count (run_count),
+      .i_push  (run_push),
       .i_heads (run_heads),
       .o_pop   (run_pop),
       .i_seq   (head_seq),

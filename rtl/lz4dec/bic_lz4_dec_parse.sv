@@ -268,6 +268,7 @@ module bic_lz4_dec_parse
     run_t run;
     run.kind = RUN_LIT;
     run.len = len;
+    run.end_pos = '0;
     run.offset = '0;
     run.code = DEC_OK;
     run.data = data;
@@ -279,6 +280,7 @@ module bic_lz4_dec_parse
     run_t run;
     run.kind = RUN_MATCH;
     run.len = len;
+    run.end_pos = '0;
     run.offset = offset;
     run.code = DEC_OK;
     run.data = '0;
@@ -289,6 +291,7 @@ module bic_lz4_dec_parse
     run_t run;
     run.kind = RUN_END;
     run.len = '0;
+    run.end_pos = '0;
     run.offset = '0;
     run.code = code;
     run.data = '0;

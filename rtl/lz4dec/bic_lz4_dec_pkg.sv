@@ -74,10 +74,12 @@ package bic_lz4_dec_pkg;
     RUN_END   = 2'd2
   } run_kind_e;
 
-  // literal runs hold at most one window of bytes, matches up to a block
+  // literal runs hold at most one window of bytes, matches up to a block; the end
+  // position in the block is filled in by the run queue
   typedef struct packed {
     run_kind_e                 kind;
     logic [OUT_POS_W-1:0]      len;
+    logic [OUT_POS_W-1:0]      end_pos;
     logic [OFFSET_W-1:0]       offset;
     dec_code_e                 code;
     logic [WIN_BYTES-1:0][7:0] data;

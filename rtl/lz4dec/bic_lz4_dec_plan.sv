@@ -8,6 +8,7 @@ module bic_lz4_dec_plan
     input  logic                                           i_rst_n,
     // run queue heads of both contexts
     input  logic  [CLASSES-1:0][$clog2(QUEUE_DEPTH+1)-1:0] i_count,
+    input  logic  [CLASSES-1:0][       $clog2(RUNS+1)-1:0] i_push,
     input  run_t  [CLASSES-1:0][                 RUNS-1:0] i_heads,
     output logic  [CLASSES-1:0][       $clog2(RUNS+1)-1:0] o_pop,
     // age of the oldest job of each context
@@ -18,171 +19,206 @@ module bic_lz4_dec_plan
 );
 
   localparam int PUSH_W = $clog2(RUNS + 1);
-  localparam logic [LANE_W:0] FULL = (LANE_W + 1)'(WIN_BYTES);
+  localparam int RUN_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int COLORINGS = 2 ** (RUNS - 1);
 
-  logic [CLASSES-1:0][OUT_POS_W-1:0] used_r;
+  dec_class_e ctx_r;
   logic [CLASSES-1:0][OUT_POS_W-1:0] pos_r;
   plan_t plan_r;
 
-  logic [CLASSES-1:0] ready;
-  logic promo_first;
-  dec_class_e ctx;
+  logic [CLASSES-1:0] ready_next;
   logic [SEQ_NUM_W-1:0] age_gap;
+  dec_class_e ctx_nxt;
   run_t [RUNS-1:0] heads;
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] count;
+  logic [RUN_COUNT_W-1:0] count;
+  logic [OUT_POS_W-1:0] pos;
+  logic [OUT_POS_W-1:0] pos_nxt;
+  logic work;
+  logic job_end;
 
-  plan_t plan_nxt;
+  logic [RUNS-1:0][OUT_POS_W-1:0] left;
+  logic [RUNS-1:0] room_after;
+  logic [RUNS-1:0] fits;
+  logic [RUNS-1:0] hist;
+  logic [RUNS-1:0][WIN_BYTES-1:0] banks;
+  logic [RUNS-1:0][RUNS-1:0] clash;
+  logic [RUNS-1:0] take;
+  logic [RUNS-1:0] last;
   logic [PUSH_W-1:0] pops;
-  logic [OUT_POS_W-1:0] used_nxt;
-  logic [LANE_W:0] fill;
-  logic stop;
-  logic [PORTS-1:0][WIN_BYTES-1:0] port_banks;
-  logic [WIN_BYTES-1:0] banks;
-  logic [LANE_W-1:0] first_bank;
-  logic [PORTS-1:0] port_free;
-  logic [OUT_POS_W-1:0] avail;
-  logic [LANE_W:0] room;
-  logic [LANE_W:0] take;
-  logic need_port;
+  logic [COLORINGS-1:0] coloring_ok;
+  logic [RUNS-1:0] port;
 
-  function automatic logic [WIN_BYTES-1:0] bank_span(input logic [LANE_W-1:0] first,
-                                                     input logic [LANE_W:0] length);
-    logic [WIN_BYTES-1:0] span;
+  // source banks of the bytes from lane lo up to lane hi of the window, all when full
+  function automatic logic [WIN_BYTES-1:0] bank_arc(input logic [LANE_W-1:0] lo,
+                                                    input logic [LANE_W-1:0] hi,
+                                                    input logic full);
+    logic [WIN_BYTES-1:0] arc;
     logic [LANE_W-1:0] distance;
     for (int b = 0; b < WIN_BYTES; b++) begin
-      distance = LANE_W'(b) - first;
-      span[b]  = (LANE_W + 1)'(distance) < length;
+      distance = LANE_W'(b) - lo;
+      arc[b] = full || (distance < hi - lo);
     end
-    return span;
+    return arc;
   endfunction
 
-  // context choice: host first, an urgent promotion when its job is older
-  assign ready[DEC_HOST] = (i_count[DEC_HOST] != '0);
-  assign ready[DEC_PROMO] = (i_count[DEC_PROMO] != '0);
+  // context for the next cycle: host first, an urgent promotion when its job is older
+  for (genvar c = 0; c < CLASSES; c++) begin : g_ready
+    assign ready_next[c] = (i_count[c] != RUN_COUNT_W'(o_pop[c])) || (i_push[c] != '0);
+  end
+
   assign age_gap = i_seq[DEC_PROMO] - i_seq[DEC_HOST];
-  assign promo_first = ready[DEC_PROMO] && (!ready[DEC_HOST] || (i_urgent && age_gap[SEQ_NUM_W-1]));
-  assign ctx = promo_first ? DEC_PROMO : DEC_HOST;
-  assign heads = i_heads[ctx];
-  assign count = i_count[ctx];
+  assign ctx_nxt = (ready_next[DEC_PROMO] && (!ready_next[DEC_HOST] ||
+      (i_urgent && age_gap[SEQ_NUM_W-1]))) ? DEC_PROMO : DEC_HOST;
 
-  // fill the window across run boundaries
+  assign heads = i_heads[ctx_r];
+  assign count = i_count[ctx_r];
+  assign pos = pos_r[ctx_r];
+  assign work = (count != '0);
+  assign job_end = (heads[0].kind == RUN_END);
+
+  // every head at once from its end position: run k starts where run k-1 ends
   always_comb begin
-    plan_nxt = '0;
-    plan_nxt.ctx = ctx;
-    plan_nxt.pos = pos_r[ctx];
-    pops = '0;
-    used_nxt = used_r[ctx];
-    fill = '0;
-    stop = 1'b0;
-    port_banks = '0;
-    banks = '0;
-    first_bank = '0;
-    port_free = '0;
-    avail = '0;
-    room = '0;
-    take = '0;
-    need_port = 1'b0;
+    logic [LANE_W-1:0] lo;
+    logic [LANE_W-1:0] hi;
+    for (int k = 0; k < RUNS; k++) begin
+      left[k] = heads[k].end_pos - pos;
+      room_after[k] = (left[k] < OUT_POS_W'(WIN_BYTES));
+      fits[k] = (left[k] <= OUT_POS_W'(WIN_BYTES));
+      hist[k] = (heads[k].kind == RUN_MATCH) && (heads[k].offset > OFFSET_W'(WIN_BYTES));
+      lo = ((k == 0) ? pos[LANE_W-1:0] : heads[(k+RUNS-1)%RUNS].end_pos[LANE_W-1:0]) -
+          heads[k].offset[LANE_W-1:0];
+      hi = (fits[k] ? heads[k].end_pos[LANE_W-1:0] : pos[LANE_W-1:0]) -
+          heads[k].offset[LANE_W-1:0];
+      banks[k] = bank_arc(lo, hi, (k == 0) && !room_after[0]);
+    end
+  end
 
-    if (ready[ctx]) begin
-      plan_nxt.valid = 1'b1;
-      if (heads[0].kind == RUN_END) begin
-        plan_nxt.last = 1'b1;
-        plan_nxt.code = heads[0].code;
-        pops = PUSH_W'(1);
-        used_nxt = '0;
-      end else begin
-        for (int k = 0; k < RUNS; k++) begin
-          avail = heads[k].len - ((k == 0) ? used_r[ctx] : '0);
-          room = FULL - fill;
-          take = (avail < OUT_POS_W'(room)) ? (LANE_W + 1)'(avail) : room;
-          need_port = (heads[k].kind == RUN_MATCH) &&
-              ({1'b0, heads[k].offset} > (OFFSET_W + 1)'(fill) + (OFFSET_W + 1)'(WIN_BYTES));
+  always_comb begin
+    clash = '0;
+    for (int k = 1; k < RUNS; k++) begin
+      for (int e = 0; e < k; e++) begin
+        clash[k][e] = hist[k] && hist[e] && ((banks[k] & banks[e]) != '0);
+      end
+    end
+  end
 
-          // history banks of the source bytes, a port serves every run whose banks it has free
-          first_bank = pos_r[ctx][LANE_W-1:0] + fill[LANE_W-1:0] - heads[k].offset[LANE_W-1:0];
-          banks = bank_span(first_bank, take);
-          for (int m = 0; m < PORTS; m++) begin
-            port_free[m] = (port_banks[m] & banks) == '0;
-          end
-
-          if (stop || k >= 32'(count) || heads[k].kind == RUN_END || fill == FULL ||
-              (need_port && port_free == '0)) begin
-            stop = 1'b1;
-          end else begin
-            plan_nxt.runs[k].valid  = 1'b1;
-            plan_nxt.runs[k].kind   = heads[k].kind;
-            plan_nxt.runs[k].start  = fill;
-            plan_nxt.runs[k].count  = take;
-            plan_nxt.runs[k].skip   = (k == 0) ? used_r[ctx][LANE_W-1:0] : '0;
-            plan_nxt.runs[k].offset = heads[k].offset;
-            plan_nxt.runs[k].hist   = need_port;
-            plan_nxt.runs[k].port   = !port_free[0];
-            plan_nxt.runs[k].banks  = banks;
-            plan_nxt.runs[k].data   = heads[k].data;
-            if (need_port) begin
-              port_banks[!port_free[0]] = port_banks[!port_free[0]] | banks;
-            end
-            fill = fill + take;
-            if (OUT_POS_W'(take) == avail) begin
-              pops = PUSH_W'(k + 1);
-              used_nxt = '0;
-            end else begin
-              used_nxt = ((k == 0) ? used_r[ctx] : '0) + OUT_POS_W'(take);
-              stop = 1'b1;
-            end
+  // a run joins the window while the runs before it end room_after it, and while the matches
+  // so far can still be split over the two ports, which fails only on an odd cycle of
+  // clashes (three runs that clash pairwise)
+  always_comb begin
+    logic joined;
+    joined = work && !job_end;
+    take[0] = joined;
+    for (int k = 1; k < RUNS; k++) begin
+      joined = joined && room_after[k-1] && (k < 32'(count)) && (heads[k].kind != RUN_END);
+      for (int e = 1; e < k; e++) begin
+        for (int d = 0; d < e; d++) begin
+          if (clash[k][e] && clash[k][d] && clash[e][d]) begin
+            joined = 1'b0;
           end
         end
-        plan_nxt.count = fill;
+      end
+      take[k] = joined;
+    end
+    for (int k = 0; k < RUNS; k++) begin
+      last[k] = take[k] && ((k == RUNS - 1) || !take[(k+1)%RUNS]);
+    end
+  end
+
+  // first port assignment that separates every clash of the runs taken, run 0 on port 0
+  always_comb begin
+    logic [RUNS-1:0] color;
+    port = '0;
+    for (int a = COLORINGS - 1; a >= 0; a--) begin
+      color = {(RUNS - 1)'(a), 1'b0};
+      coloring_ok[a] = 1'b1;
+      for (int k = 1; k < RUNS; k++) begin
+        for (int e = 0; e < k; e++) begin
+          if (take[k] && clash[k][e] && color[k] == color[e]) begin
+            coloring_ok[a] = 1'b0;
+          end
+        end
+      end
+      if (coloring_ok[a]) begin
+        port = color;
+      end
+    end
+  end
+
+  // pops and the next position
+  always_comb begin
+    pops = '0;
+    pos_nxt = pos;
+    if (work && job_end) begin
+      pops = PUSH_W'(1);
+      pos_nxt = '0;
+    end else begin
+      for (int k = 0; k < RUNS; k++) begin
+        if (last[k]) begin
+          pops = fits[k] ? PUSH_W'(k + 1) : PUSH_W'(k);
+          pos_nxt = fits[k] ? heads[k].end_pos : pos + OUT_POS_W'(WIN_BYTES);
+        end
       end
     end
   end
 
   always_comb begin
     o_pop = '0;
-    o_pop[ctx] = pops;
+    o_pop[ctx_r] = pops;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r <= '0;
+      ctx_r <= DEC_HOST;
       pos_r <= '0;
       plan_r.valid <= 1'b0;
     end else begin
-      plan_r.valid <= plan_nxt.valid;
-      if (plan_nxt.valid) begin
-        used_r[ctx] <= used_nxt;
-        pos_r[ctx]  <= plan_nxt.last ? '0 : pos_r[ctx] + OUT_POS_W'(fill);
-      end
+      ctx_r <= ctx_nxt;
+      pos_r[ctx_r] <= pos_nxt;
+      plan_r.valid <= work;
     end
   end
 
+  // window toward the executor, off the loop above
   always_ff @(posedge i_clk) begin
-    plan_r.ctx   <= plan_nxt.ctx;
-    plan_r.pos   <= plan_nxt.pos;
-    plan_r.count <= plan_nxt.count;
-    plan_r.last  <= plan_nxt.last;
-    plan_r.code  <= plan_nxt.code;
-    plan_r.runs  <= plan_nxt.runs;
+    plan_r.ctx  <= ctx_r;
+    plan_r.pos  <= pos;
+    plan_r.last <= job_end;
+    plan_r.code <= heads[0].code;
+    plan_r.count <= '0;
+    for (int k = 0; k < RUNS; k++) begin
+      plan_r.runs[k].valid <= take[k];
+      plan_r.runs[k].kind <= heads[k].kind;
+      plan_r.runs[k].start <= (k == 0) ? '0 : left[(k+RUNS-1)%RUNS][LANE_W:0];
+      plan_r.runs[k].count <= (fits[k] ? left[k][LANE_W:0] : (LANE_W + 1)'(WIN_BYTES)) -
+          ((k == 0) ? '0 : left[(k+RUNS-1)%RUNS][LANE_W:0]);
+      plan_r.runs[k].skip <= (k == 0) ? heads[0].len[LANE_W-1:0] - left[0][LANE_W-1:0] : '0;
+      plan_r.runs[k].offset <= heads[k].offset;
+      plan_r.runs[k].hist <= hist[k];
+      plan_r.runs[k].port <= port[k];
+      plan_r.runs[k].banks <= banks[k];
+      plan_r.runs[k].data <= heads[k].data;
+      if (last[k]) begin
+        plan_r.count <= fits[k] ? left[k][LANE_W:0] : (LANE_W + 1)'(WIN_BYTES);
+      end
+    end
   end
 
   assign o_plan = plan_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready[ctx] && heads[0].kind != RUN_END |-> fill != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take[0] |-> left[0] != '0)
   else $error("bic_lz4_dec_plan: window with work but no bytes");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) plan_nxt.valid |-> fill <= FULL)
-  else $error("bic_lz4_dec_plan: window overfilled");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      plan_nxt.valid && !plan_nxt.last |-> {1'b0, pos_r[ctx]} + (OUT_POS_W + 1)'(fill) <=
-      (OUT_POS_W + 1)'(BLOCK_BYTES))
+      work && !job_end |-> {1'b0, pos_nxt} <= (OUT_POS_W + 1)'(BLOCK_BYTES))
   else $error("bic_lz4_dec_plan: window past the end of the block");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      heads[0].kind == RUN_END && ready[ctx] |-> used_r[ctx] == '0)
-  else $error("bic_lz4_dec_plan: job end with a run half taken");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take[0] |-> left[0] <= heads[0].len)
+  else $error("bic_lz4_dec_plan: head run starts after the window");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) work |-> coloring_ok != '0)
+  else $error("bic_lz4_dec_plan: no port assignment for the runs taken");
 
   for (genvar k = 1; k < RUNS; k++) begin : g_bank_check
     for (genvar e = 0; e < k; e++) begin : g_earlier
