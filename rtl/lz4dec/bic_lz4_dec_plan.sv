@@ -78,13 +78,18 @@ module bic_lz4_dec_plan
 
   // every head at once from its end position: run k starts where run k-1 ends
   always_comb begin
+    logic [LANE_W-1:0] start;
     logic [LANE_W-1:0] lo;
     logic [LANE_W-1:0] hi;
     for (int k = 0; k < RUNS; k++) begin
       left[k] = heads[k].end_pos - pos;
       room_after[k] = (left[k] < OUT_POS_W'(WIN_BYTES));
       fits[k] = (left[k] <= OUT_POS_W'(WIN_BYTES));
-      hist[k] = (heads[k].kind == RUN_MATCH) && (heads[k].offset > OFFSET_W'(WIN_BYTES));
+      start = (k == 0) ? '0 : left[(k+RUNS-1)%RUNS][LANE_W-1:0];
+
+      // a match needs a port when its first lane reaches past the recent sixteen bytes
+      hist[k] = (heads[k].kind == RUN_MATCH) && ((heads[k].offset[OFFSET_W-1:LANE_W+1] != '0) ||
+          (heads[k].offset[LANE_W] && heads[k].offset[LANE_W-1:0] > start));
       lo = ((k == 0) ? pos[LANE_W-1:0] : heads[(k+RUNS-1)%RUNS].end_pos[LANE_W-1:0]) -
           heads[k].offset[LANE_W-1:0];
       hi = (fits[k] ? heads[k].end_pos[LANE_W-1:0] : pos[LANE_W-1:0]) -

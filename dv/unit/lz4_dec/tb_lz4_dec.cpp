@@ -99,6 +99,7 @@ struct Job {
   uint64_t submit_at = 0;
   uint64_t accepted = 0;
   uint64_t last_beat = 0;
+  uint64_t first_line = 0;
   uint64_t last_line = 0;
   uint64_t done_at = 0;
   uint32_t lines = 0;
@@ -425,6 +426,7 @@ class Bench {
       } else {
         Job *job = found->second;
         if (job->lines & (1u << index)) fail(job, "line delivered twice");
+        if (job->lines == 0) job->first_line = cycle_;
         job->lines |= 1u << index;
         job->last_line = cycle_;
         if (job->expect_ok) {
@@ -645,29 +647,35 @@ int main(int argc, char **argv) {
   uint8_t block[BLOCK];
   uint8_t page[CORPUS_PAGE_BYTES];
 
-  // measured decode rate, one job at a time
-  std::printf("%-10s %8s %10s %12s %10s\n", "corpus", "blocks", "in bytes", "decode cyc", "bytes/cyc");
+  // measured decode rates, one job at a time without memory stalls, against the
+  // 16 bytes per cycle of the output window: the block rate counts from the last input
+  // beat to the last line, the steady rate the 15 lines after the first over the cycles
+  // from the first line to the last
+  constexpr double TARGET_RATE = 16.0;
+  std::printf("%-10s %6s %8s %10s %8s %8s %7s %10s\n", "corpus", "blocks", "in bytes", "block cyc", "block",
+              "steady", "target", "submit cyc");
   int measure = bench.add_group("measure");
   auto measure_one = [&](const char *name, std::vector<Job *> list) {
     uint64_t cycles = 0;
+    uint64_t steady = 0;
     uint64_t total = 0;
-    uint64_t worst = 0;
     uint64_t input = 0;
     bench.set_stall(0);
     for (Job *job : list) {
       bench.submit(job, bench.cycle());
       bench.run_until_idle(JOB_WATCHDOG);
-      uint64_t decode = job->last_line - job->last_beat;
-      cycles += decode;
+      cycles += job->last_line - job->last_beat;
+      steady += job->last_line - job->first_line;
       total += job->last_line - job->submit_at;
-      worst = std::max(worst, decode);
       input += job->stream.size();
     }
     bench.set_stall(10);
-    double rate = static_cast<double>(BLOCK) * list.size() / static_cast<double>(cycles);
-    std::printf("%-10s %8zu %10.1f %12.1f %10.2f   (worst %llu, submit to last line %.1f)\n", name, list.size(),
-                static_cast<double>(input) / list.size(), static_cast<double>(cycles) / list.size(), rate,
-                static_cast<unsigned long long>(worst), static_cast<double>(total) / list.size());
+    double blocks = static_cast<double>(list.size());
+    double block_rate = BLOCK * blocks / static_cast<double>(cycles);
+    double steady_rate = (BLOCK - 64) * blocks / static_cast<double>(steady);
+    std::printf("%-10s %6zu %8.1f %10.1f %8.2f %8.2f %7.1f %10.1f%s\n", name, list.size(), input / blocks,
+                cycles / blocks, block_rate, steady_rate, TARGET_RATE, total / blocks,
+                steady_rate < TARGET_RATE ? "   steady rate below target" : "");
   };
   for (int kind = 0; kind < CORPUS_KINDS; kind++) {
     std::vector<Job *> list;
