@@ -50,13 +50,12 @@ module bic_lz4_dec_plan
 
   // source banks of the bytes from lane lo up to lane hi of the window, all when full
   function automatic logic [WIN_BYTES-1:0] bank_arc(input logic [LANE_W-1:0] lo,
-                                                    input logic [LANE_W-1:0] hi,
-                                                    input logic full);
+                                                    input logic [LANE_W-1:0] hi, input logic full);
     logic [WIN_BYTES-1:0] arc;
     logic [LANE_W-1:0] distance;
     for (int b = 0; b < WIN_BYTES; b++) begin
       distance = LANE_W'(b) - lo;
-      arc[b] = full || (distance < hi - lo);
+      arc[b]   = full || (distance < hi - lo);
     end
     return arc;
   endfunction
@@ -92,8 +91,7 @@ module bic_lz4_dec_plan
           (heads[k].offset[LANE_W] && heads[k].offset[LANE_W-1:0] > start));
       lo = ((k == 0) ? pos[LANE_W-1:0] : heads[(k+RUNS-1)%RUNS].end_pos[LANE_W-1:0]) -
           heads[k].offset[LANE_W-1:0];
-      hi = (fits[k] ? heads[k].end_pos[LANE_W-1:0] : pos[LANE_W-1:0]) -
-          heads[k].offset[LANE_W-1:0];
+      hi = (fits[k] ? heads[k].end_pos[LANE_W-1:0] : pos[LANE_W-1:0]) - heads[k].offset[LANE_W-1:0];
       banks[k] = bank_arc(lo, hi, (k == 0) && !room_after[0]);
     end
   end
@@ -112,7 +110,7 @@ module bic_lz4_dec_plan
   // clashes (three runs that clash pairwise)
   always_comb begin
     logic joined;
-    joined = work && !job_end;
+    joined  = work && !job_end;
     take[0] = joined;
     for (int k = 1; k < RUNS; k++) begin
       joined = joined && room_after[k-1] && (k < 32'(count)) && (heads[k].kind != RUN_END);
@@ -186,10 +184,10 @@ module bic_lz4_dec_plan
 
   // window toward the executor, off the loop above
   always_ff @(posedge i_clk) begin
-    plan_r.ctx  <= ctx_r;
-    plan_r.pos  <= pos;
-    plan_r.last <= job_end;
-    plan_r.code <= heads[0].code;
+    plan_r.ctx   <= ctx_r;
+    plan_r.pos   <= pos;
+    plan_r.last  <= job_end;
+    plan_r.code  <= heads[0].code;
     plan_r.count <= '0;
     for (int k = 0; k < RUNS; k++) begin
       plan_r.runs[k].valid <= take[k];

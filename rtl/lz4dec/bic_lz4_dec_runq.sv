@@ -16,10 +16,10 @@ module bic_lz4_dec_runq
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  run_t [  DEPTH-1:0] entry_r;
-  logic [  PTR_W-1:0] write_ptr_r;
+  run_t [DEPTH-1:0] entry_r;
+  logic [PTR_W-1:0] write_ptr_r;
   logic [COUNT_W-1:0] count_r;
-  logic [  DEPTH-1:0] read_sel_r;
+  logic [DEPTH-1:0] read_sel_r;
   logic [OUT_POS_W-1:0] tail_r;
 
   logic [RUNS-1:0][OUT_POS_W-1:0] ends;
