@@ -317,3 +317,15 @@ Ports and structure
        and a grant with another tag streams its burst from its first beat.
      - top: ``zero_random``, ``hot_random`` and ``write_queue_latency`` mix parked and hot
        writes and check every line; no test targets the case alone
+   * - P10
+     - The window planner filled the window run after run, each run waiting for the fill,
+       bank set and port of the one before, after the context choice. The path from one
+       context's run queue read position to the other context's entry count missed setup
+       by 45.9 ps in the synthesis of the whole block.
+     - timing
+     - Each run carries its end position in the block from the run queue. The planner
+       derives the reach, source banks and port need of the four heads in parallel, splits
+       the matches over the two ports by trying the eight assignments in a fixed order, and chooses
+       the context a cycle ahead.
+     - ``make synth`` of ``bic_lz4_dec`` alone (see the microarchitecture document, section
+       Size by unit); decompressor unit: every test, with the plan's bank assertion

@@ -632,13 +632,14 @@ the flop bits fall by about 16,000 here rather than 33,000.
      - 12,607
      - 52
 
-Each run queue holds 16 runs of 155 bits (kind, length, offset, code and 16 literal
-bytes). Up to four runs are written per cycle at any entry, and four heads are read
+Each run queue holds 16 runs of 166 bits (kind, length, end position, offset, code and
+16 literal bytes). Up to four runs are written per cycle at any entry, and four heads are read
 through 16-way selects, so every bit has a four-way write select and feeds four read
 trees. The queues stay in flops. The planner computes the pop count from the heads in the
 same cycle, so the next heads are known only at the end of the cycle that uses them, and
-a RAM read has no cycle to take. A depth of 8 was tried in the decompressor unit test and
-lowered the decode rate as follows, so the depth stays 16.
+a RAM read has no cycle to take. A depth of 8 was tried in the decompressor unit test,
+with the window planner that preceded the present one, and lowered the decode rate as
+follows, so the depth stays 16.
 
 .. list-table::
    :header-rows: 1
@@ -920,13 +921,24 @@ end of job entry, so a job completes only after its whole block has been validat
 shared executor fills a 16-byte output window per cycle with up to four runs, carrying the
 rest of a run into the next cycle. Offsets below 16 repeat their pattern inside the
 window, and a later match may copy bytes that an earlier match wrote in the same window. A
-match whose source lies more than 16 bytes back reads the history through one of two read
-ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
-window whose source bytes fall in banks it has not yet given to another match. The window
-ends before the first match that finds no port with its banks free. The host context goes
+match whose first byte in the window has its source more than 16 bytes back reads the
+history through one of two read ports. A port addresses its sixteen byte banks one by one,
+so it serves every match of the window whose source bytes fall in banks it has not given
+to another match. Output lines carry their class, destination tag and line index.
+
+The run queue stores next to each run its end position in the block, summed from the run
+lengths as the runs are written. The window planner holds the output position of each
+context. From it and the end positions of the four heads it finds at once how far each run
+reaches into the window, which source banks it reads and whether it needs a port, so no
+run waits for the fill of the run before it. Two matches that need a port clash when
+their banks overlap. A run joins the window while every run before it ends inside the
+window and the matches taken can still be split over the two ports. With at most four runs
+the split fails only when three matches clash pairwise, and only then is a match left for
+the next window. The planner gives the first run port 0 and takes the first split that
+separates every clash. The context of the next window is chosen at the end of the cycle
+from the run counts that remain after that cycle's pops and pushes. The host context goes
 first unless an urgent promotion is older, so a host job preempts a promotion at any cycle
-and the promotion resumes with its state intact. Output lines carry their class,
-destination tag and line index.
+and the promotion resumes with its state intact.
 
 .. list-table::
    :header-rows: 1

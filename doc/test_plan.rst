@@ -739,11 +739,19 @@ Unit tests
    * - LZ4 decompressor
      - liblz4 streams from every corpus, offsets 1 to 15, longest runs, raw blocks at every
        alignment, preemption, urgent promotions, corrupt streams and memory errors, reset
-       in traffic and a job in the first cycle after reset, decode rate per corpus. Each
+       in traffic and a job in the first cycle after reset, decode rates. Each
        corrupted stream of the five named kinds is made again from a fresh stream until the
        reference rejects it, and the bench prints how many of each kind liblz4's safe
        decoder and the reference rejected. liblz4 accepts an offset of zero, which only the
-       reference rejects.
+       reference rejects. The rates are taken one job at a time with no memory stall on
+       four pages of each corpus, on a block of 113 sequences of 4 literals and a 5-byte
+       match, and on a block of 250 bare 4-byte matches with offsets of 32 or more. The
+       block rate is 1,024 bytes over the cycles from the last input beat to the last
+       line. The steady rate leaves out pipeline start-up and is the 960 bytes of lines 2
+       to 16 over the cycles from the first line to the last. Both are printed against
+       16 bytes per cycle by ``make -C dv/unit/lz4_dec test``, and a steady rate below it
+       is marked but does not fail the run. The figures are given in the microarchitecture
+       document, section LZ4 decompressor.
    * - LZ4 compressor
      - every block decoded by liblz4, raw fallback, all-zero and over-3 KB pages, end of
        block rules, bank conflicts, reset, input rate per corpus and on a sequence every 5
