@@ -677,6 +677,11 @@ int main(int argc, char **argv) {
                 cycles / blocks, block_rate, steady_rate, TARGET_RATE, total / blocks,
                 steady_rate < TARGET_RATE ? "   steady rate below target" : "");
   };
+  // the shaped blocks are drawn before any cycle runs, so they do not depend on the design's timing
+  std::vector<Job *> sequences;
+  std::vector<Job *> matches;
+  for (int i = 0; i < 4; i++) sequences.push_back(bench.make_stream_job(measure, HOST, shaped_stream(4, 4, 5, 113, 7, 16)));
+  for (int i = 0; i < 4; i++) matches.push_back(bench.make_stream_job(measure, HOST, shaped_stream(12, 0, 4, 250, 12, 32)));
   for (int kind = 0; kind < CORPUS_KINDS; kind++) {
     std::vector<Job *> list;
     for (int p = 0; p < 4; p++) {
@@ -685,14 +690,8 @@ int main(int argc, char **argv) {
     }
     measure_one(corpus_name(kind), list);
   }
-  {
-    std::vector<Job *> list;
-    for (int i = 0; i < 4; i++) list.push_back(bench.make_stream_job(measure, HOST, shaped_stream(4, 4, 5, 113, 7, 16)));
-    measure_one("seq4+5", list);
-    list.clear();
-    for (int i = 0; i < 4; i++) list.push_back(bench.make_stream_job(measure, HOST, shaped_stream(12, 0, 4, 250, 12, 32)));
-    measure_one("match4", list);
-  }
+  measure_one("seq4+5", sequences);
+  measure_one("match4", matches);
 
   // random blocks, many jobs in flight on both classes
   int random_group = bench.add_group("random");
