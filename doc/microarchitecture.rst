@@ -983,10 +983,13 @@ their output in a cycle without a read. The platform's own model ORs the data in
 word without the mask and drives unknown data in a cycle without a read. The decompressor
 unit test also passes with the models changed to drive unknown data in that cycle.
 
-The unit testbench measures the decode rate one job at a time without memory stalls. The
-rate is 1,024 bytes over the cycles from the last input beat to the last line, which
-include about 8 cycles of pipeline start-up per block, so a block decoded at a full window
-every cycle shows 14.2 bytes per cycle. The last column counts from job submission and
+The decompressor unit testbench (``make -C dv/unit/lz4_dec test``) measures the decode
+rate one job at a time without memory stalls, on four pages of each corpus and on two
+shaped blocks. The block rate is 1,024 bytes over the cycles from the last input beat to
+the last line, which include about 8 cycles of pipeline start-up, so a block decoded at a
+full window every cycle shows 14.2 bytes per cycle. The steady rate leaves the start-up
+out and is the 960 bytes of lines 2 to 16 over the cycles from the first line to the last.
+The target of both is 16 bytes per cycle. The last column counts from job submission and
 includes the fetch.
 
 .. list-table::
@@ -995,51 +998,64 @@ includes the fetch.
    * - Blocks
      - Stored bytes
      - Cycles to last line
-     - Bytes per cycle
+     - Block rate (B/cycle)
+     - Steady rate (B/cycle)
      - Cycles from submission
    * - zero corpus
      - 14.0
      - 72.0
      - 14.22
-     - 104.5
+     - 16.00
+     - 106.3
    * - sparse corpus
      - 80.9
      - 72.0
      - 14.22
-     - 107.7
+     - 16.00
+     - 106.9
    * - text corpus
      - 623.4
      - 76.1
      - 13.45
-     - 119.8
+     - 15.10
+     - 117.3
    * - pointer corpus
      - 661.3
      - 73.8
      - 13.88
-     - 119.0
+     - 15.72
+     - 119.4
    * - float corpus
      - 1,024.0
      - 72.0
      - 14.22
-     - 121.5
+     - 16.00
+     - 120.9
    * - random corpus
      - 1,024.0
      - 72.0
      - 14.22
-     - 121.2
+     - 16.00
+     - 121.9
    * - 113 sequences of 4 literals and a 5-byte match
      - 799.0
      - 73.0
      - 14.03
-     - 117.8
+     - 16.00
+     - 118.5
    * - 250 bare 4-byte matches with offsets of 32 or more
      - 775.0
-     - 82.8
-     - 12.37
-     - 131.0
+     - 82.5
+     - 12.41
+     - 13.76
+     - 128.8
 
-The bare 4-byte matches fall short of a full window because two matches of one window
-often need the same bank of both ports.
+The text and pointer corpora fall short in the steady state on windows that already hold
+the four runs that the two-sequence rule of the parser allows, and the text corpus also
+on windows in which a third match clashes with two others. The bare 4-byte matches fall short because three matches of one window often need the same
+history bank, which the two read ports cannot serve, so the third waits for the next
+window. The planner that preceded the present one gave 12.30 and 13.62 bytes per cycle on
+the same blocks (block and steady rate), and equal figures on every other row.
 
 LZ4 compressor
 ~~~~~~~~~~~~~~
