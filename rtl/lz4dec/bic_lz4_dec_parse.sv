@@ -133,6 +133,7 @@ module bic_lz4_dec_parse
   logic [OUT_POS_W-1:0] out_b;
   logic [15:0] offset_b;
   logic [WIN_BYTES-1:0][7:0] data_b;
+  logic [OUT_POS_W-1:0] end_b;
   logic last_b;
   logic full_b;
 
@@ -149,6 +150,7 @@ module bic_lz4_dec_parse
   logic [6:0] advance_d;
   logic [OUT_POS_W-1:0] out_d;
   logic [15:0] offset_d;
+  logic [OUT_POS_W-1:0] end_d;
   dec_code_e code_d;
   logic full_d;
 
@@ -160,6 +162,7 @@ module bic_lz4_dec_parse
   // copy and match states
   logic [4:0] chunk;
   logic [15:0] offset_copy;
+  logic [OUT_POS_W-1:0] end_copy;
   dec_code_e code_copy;
   logic match_copy;
   logic [15:0] offset_m;
@@ -205,6 +208,7 @@ module bic_lz4_dec_parse
   assign remain_b = remain - IN_POS_W'(start_b);
   assign out_b = match_at_a + match_len_a;
   assign offset_b = {view[start_b+6'(lit_b)+6'd2], view[start_b+6'(lit_b)+6'd1]};
+  assign end_b = out_b + OUT_POS_W'(lit_b) + OUT_POS_W'(nib_b) + OUT_POS_W'(4);
   assign last_b = (remain_b == IN_POS_W'(lit_b) + IN_POS_W'(1)) &&
       (out_b + OUT_POS_W'(lit_b) == BLOCK_END);
   assign full_b = (remain_b >= IN_POS_W'(lit_b) + IN_POS_W'(3)) && (nib_b != 4'hF) && (match_check(
@@ -232,6 +236,7 @@ module bic_lz4_dec_parse
   assign advance_d = advance_c + 7'(nib_c) + 7'd4;
   assign out_d = out_r + OUT_POS_W'(advance_d);
   assign offset_d = {view[start_d+6'd2], view[start_d+6'd1]};
+  assign end_d = out_d + OUT_POS_W'(nib_d) + OUT_POS_W'(4);
   assign code_d = match_check(out_d, offset_d, OUT_POS_W'(nib_d) + OUT_POS_W'(4));
   assign full_d = full_c && (lit_a == '0) && (view[start_d][7:4] == '0) && (nib_d != 4'hF) &&
       (remain_b >= IN_POS_W'(9)) && (code_d == DEC_OK);
@@ -249,6 +254,7 @@ module bic_lz4_dec_parse
   // copy and match states
   assign chunk = (lit_rem_r >= OUT_POS_W'(WIN_BYTES)) ? 5'd16 : lit_rem_r[4:0];
   assign offset_copy = {view[6'(chunk)+6'd1], view[6'(chunk)]};
+  assign end_copy = out_r + OUT_POS_W'(chunk) + OUT_POS_W'(nibble_r) + OUT_POS_W'(4);
   assign code_copy = match_check(
       out_r + OUT_POS_W'(chunk), offset_copy, OUT_POS_W'(nibble_r) + OUT_POS_W'(4)
   );
@@ -264,11 +270,12 @@ module bic_lz4_dec_parse
 
   // run builders
   function automatic run_t lit_run(input logic [OUT_POS_W-1:0] len,
+                                   input logic [OUT_POS_W-1:0] end_pos,
                                    input logic [WIN_BYTES-1:0][7:0] data);
     run_t run;
     run.kind = RUN_LIT;
     run.len = len;
-    run.end_pos = '0;
+    run.end_pos = end_pos;
     run.offset = '0;
     run.code = DEC_OK;
     run.data = data;
@@ -276,11 +283,12 @@ module bic_lz4_dec_parse
   endfunction
 
   function automatic run_t match_run(input logic [OUT_POS_W-1:0] len,
+                                     input logic [OUT_POS_W-1:0] end_pos,
                                      input logic [OFFSET_W-1:0] offset);
     run_t run;
     run.kind = RUN_MATCH;
     run.len = len;
-    run.end_pos = '0;
+    run.end_pos = end_pos;
     run.offset = offset;
     run.code = DEC_OK;
     run.data = '0;
@@ -339,7 +347,8 @@ module bic_lz4_dec_parse
               push = PUSH_W'(1);
               done = 1'b1;
             end else begin
-              runs[0] = lit_run(OUT_POS_W'(first_chunk), first_data);
+              runs[0] =
+                  lit_run(OUT_POS_W'(first_chunk), out_r + OUT_POS_W'(first_chunk), first_data);
               push = PUSH_W'(1);
               pos_nxt = pos_r + first_end;
               out_nxt = out_r + OUT_POS_W'(first_chunk);
@@ -372,7 +381,7 @@ module bic_lz4_dec_parse
               runs[0] = end_run(DEC_OK);
               push = PUSH_W'(1);
             end else begin
-              runs[0] = lit_run(OUT_POS_W'(lit_a), view[WIN_BYTES:1]);
+              runs[0] = lit_run(OUT_POS_W'(lit_a), match_at_a, view[WIN_BYTES:1]);
               runs[1] = end_run(DEC_OK);
               push = PUSH_W'(2);
             end
@@ -396,17 +405,17 @@ module bic_lz4_dec_parse
           end else begin
             // sequence A is whole, then try sequence B
             if (lit_a != '0) begin
-              runs[push] = lit_run(OUT_POS_W'(lit_a), view[WIN_BYTES:1]);
+              runs[push] = lit_run(OUT_POS_W'(lit_a), match_at_a, view[WIN_BYTES:1]);
               push = push + 1'b1;
             end
-            runs[push] = match_run(match_len_a, OFFSET_W'(offset_a));
+            runs[push] = match_run(match_len_a, out_b, OFFSET_W'(offset_a));
             push = push + 1'b1;
             pos_nxt = pos_r + match_hdr_a;
             out_nxt = out_b;
             if (nib_a != 4'hF && remain_b != '0 && lit_b != 4'hF) begin
               if (last_b) begin
                 if (lit_b != '0) begin
-                  runs[push] = lit_run(OUT_POS_W'(lit_b), data_b);
+                  runs[push] = lit_run(OUT_POS_W'(lit_b), out_b + OUT_POS_W'(lit_b), data_b);
                   push = push + 1'b1;
                 end
                 runs[push] = end_run(DEC_OK);
@@ -414,24 +423,27 @@ module bic_lz4_dec_parse
                 done = 1'b1;
               end else if (full_b) begin
                 if (lit_b != '0) begin
-                  runs[push] = lit_run(OUT_POS_W'(lit_b), data_b);
+                  runs[push] = lit_run(OUT_POS_W'(lit_b), out_b + OUT_POS_W'(lit_b), data_b);
                   push = push + 1'b1;
                 end
-                runs[push] = match_run(OUT_POS_W'(nib_b) + OUT_POS_W'(4), OFFSET_W'(offset_b));
+                runs[push] =
+                    match_run(OUT_POS_W'(nib_b) + OUT_POS_W'(4), end_b, OFFSET_W'(offset_b));
                 push = push + 1'b1;
                 pos_nxt = pos_r + IN_POS_W'(start_b) + IN_POS_W'(lit_b) + IN_POS_W'(3);
-                out_nxt = out_b + OUT_POS_W'(lit_b) + OUT_POS_W'(nib_b) + OUT_POS_W'(4);
+                out_nxt = end_b;
                 if (full_c) begin
-                  runs[push] = match_run(OUT_POS_W'(nib_c) + OUT_POS_W'(4), OFFSET_W'(offset_c));
+                  runs[push] =
+                      match_run(OUT_POS_W'(nib_c) + OUT_POS_W'(4), out_d, OFFSET_W'(offset_c));
                   push = push + 1'b1;
                   pos_nxt = pos_r + IN_POS_W'(start_d);
                   out_nxt = out_d;
                 end
                 if (full_d) begin
-                  runs[push] = match_run(OUT_POS_W'(nib_d) + OUT_POS_W'(4), OFFSET_W'(offset_d));
+                  runs[push] =
+                      match_run(OUT_POS_W'(nib_d) + OUT_POS_W'(4), end_d, OFFSET_W'(offset_d));
                   push = push + 1'b1;
                   pos_nxt = pos_r + IN_POS_W'(start_d) + IN_POS_W'(3);
-                  out_nxt = out_d + OUT_POS_W'(nib_d) + OUT_POS_W'(4);
+                  out_nxt = end_d;
                 end
               end
             end
@@ -439,7 +451,7 @@ module bic_lz4_dec_parse
         end
 
         P_COPY: begin
-          runs[0] = lit_run(OUT_POS_W'(chunk), view[WIN_BYTES-1:0]);
+          runs[0] = lit_run(OUT_POS_W'(chunk), out_r + OUT_POS_W'(chunk), view[WIN_BYTES-1:0]);
           push = PUSH_W'(1);
           pos_nxt = pos_r + IN_POS_W'(chunk);
           out_nxt = out_r + OUT_POS_W'(chunk);
@@ -451,10 +463,11 @@ module bic_lz4_dec_parse
               done = 1'b1;
             end else if (match_copy) begin
               // offset right after the literals, taken in the same cycle
-              runs[1] = match_run(OUT_POS_W'(nibble_r) + OUT_POS_W'(4), OFFSET_W'(offset_copy));
+              runs[1] =
+                  match_run(OUT_POS_W'(nibble_r) + OUT_POS_W'(4), end_copy, OFFSET_W'(offset_copy));
               push = PUSH_W'(2);
               pos_nxt = pos_r + IN_POS_W'(chunk) + IN_POS_W'(2);
-              out_nxt = out_r + OUT_POS_W'(chunk) + OUT_POS_W'(nibble_r) + OUT_POS_W'(4);
+              out_nxt = end_copy;
               state_nxt = P_TOKEN;
             end else begin
               state_nxt = P_MATCH;
@@ -480,7 +493,7 @@ module bic_lz4_dec_parse
             push = PUSH_W'(1);
             done = 1'b1;
           end else begin
-            runs[0] = match_run(match_len_m, OFFSET_W'(offset_m));
+            runs[0] = match_run(match_len_m, out_r + match_len_m, OFFSET_W'(offset_m));
             push = PUSH_W'(1);
             pos_nxt = pos_r + match_hdr_m;
             out_nxt = out_r + match_len_m;

@@ -74,8 +74,7 @@ package bic_lz4_dec_pkg;
     RUN_END   = 2'd2
   } run_kind_e;
 
-  // literal runs hold at most one window of bytes, matches up to a block; the end
-  // position in the block is filled in by the run queue
+  // literal runs hold at most one window of bytes, matches up to a block
   typedef struct packed {
     run_kind_e                 kind;
     logic [OUT_POS_W-1:0]      len;

@@ -16,38 +16,17 @@ module bic_lz4_dec_runq
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  run_t [DEPTH-1:0] entry_r;
-  logic [PTR_W-1:0] write_ptr_r;
+  run_t [  DEPTH-1:0] entry_r;
+  logic [  PTR_W-1:0] write_ptr_r;
   logic [COUNT_W-1:0] count_r;
-  logic [DEPTH-1:0] read_sel_r;
-  logic [OUT_POS_W-1:0] tail_r;
-
-  logic [RUNS-1:0][OUT_POS_W-1:0] ends;
-  logic [OUT_POS_W-1:0] tail_nxt;
-
-  // end position of every pushed run in its block, so the planner needs no running sum;
-  // a job end carries no bytes and the next job starts at zero
-  always_comb begin
-    logic [OUT_POS_W-1:0] sum;
-    sum = tail_r;
-    tail_nxt = tail_r;
-    for (int k = 0; k < RUNS; k++) begin
-      sum = sum + i_runs[k].len;
-      ends[k] = sum;
-      if (k < 32'(i_push)) begin
-        tail_nxt = (i_runs[k].kind == RUN_END) ? '0 : ends[k];
-      end
-    end
-  end
+  logic [  DEPTH-1:0] read_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_ptr_r <= '0;
       read_sel_r <= DEPTH'(1);
       count_r <= '0;
-      tail_r <= '0;
     end else begin
-      tail_r <= tail_nxt;
       write_ptr_r <= write_ptr_r + PTR_W'(i_push);
       read_sel_r <= (read_sel_r << i_pop) | (read_sel_r >> (DEPTH - 32'(i_pop)));
       count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(i_pop);
@@ -58,7 +37,6 @@ module bic_lz4_dec_runq
     for (int k = 0; k < RUNS; k++) begin
       if (k < 32'(i_push)) begin
         entry_r[write_ptr_r+PTR_W'(k)] <= i_runs[k];
-        entry_r[write_ptr_r+PTR_W'(k)].end_pos <= ends[k];
       end
     end
   end
