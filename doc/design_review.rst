@@ -323,7 +323,7 @@ Ports and structure
        context's run queue read position to the other context's entry count missed setup
        by 45.9 ps in the synthesis of the whole block.
      - timing
-     - Each run carries its end position in the block from the run queue. The planner
+     - Each run carries its end position in the block from the parser. The planner
        derives the reach, source banks and port need of the four heads in parallel, splits
        the matches over the two ports by trying the eight assignments in a fixed order, and chooses
        the context a cycle ahead.

@@ -926,8 +926,8 @@ history through one of two read ports. A port addresses its sixteen byte banks o
 so it serves every match of the window whose source bytes fall in banks it has not given
 to another match. Output lines carry their class, destination tag and line index.
 
-The run queue stores next to each run its end position in the block, summed from the run
-lengths as the runs are written. The window planner holds the output position of each
+Each run carries its end position in the block, which the parser takes from the output
+positions it already computes for validation. The window planner holds the output position of each
 context. From it and the end positions of the four heads it finds at once how far each run
 reaches into the window, which source banks it reads and whether it needs a port, so no
 run waits for the fill of the run before it. Two matches that need a port clash when
