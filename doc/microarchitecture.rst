@@ -609,7 +609,9 @@ from 1,021,073 cells to 795,635. The worst path of the block starts at the read 
 of one context's run queue, runs through the window planner and ends at the entry count
 of the other context's run queue, and misses by 45.9 ps. The worst path of the previous
 run had +131.3 ps and ran from the read pointer of a context's block information queue to
-the read position of its run queue.
+the read position of its run queue. The window planner has since been rebuilt so that no run
+waits for the one before it and the context is chosen a cycle ahead (see the LZ4
+decompressor section). The synthesis of the whole block has not been run again since.
 Before the change Yosys generic synthesis of the decompressor alone (``read_slang`` of
 ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black boxes, then ``proc``,
 ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
