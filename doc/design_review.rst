@@ -327,5 +327,5 @@ Ports and structure
        derives the reach, source banks and port need of the four heads in parallel, splits
        the matches over the two ports by trying the eight assignments in a fixed order, and chooses
        the context a cycle ahead.
-     - ``make synth`` of ``bic_lz4_dec`` alone (see the microarchitecture document, section
-       Size by unit); decompressor unit: every test, with the plan's bank assertion
+     - decompressor unit: every test, with the plan's bank assertion; ``make synth`` has
+       not been run again on the rebuilt planner
