@@ -105,7 +105,7 @@ module bic_lz4_dec_plan
     end
   end
 
-  // a run joins the window while the runs before it end room_after it, and while the matches
+  // a run joins the window while the runs before it end inside it, and while the matches
   // so far can still be split over the two ports, which fails only on an odd cycle of
   // clashes (three runs that clash pairwise)
   always_comb begin
