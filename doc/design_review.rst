@@ -410,3 +410,15 @@ Ports and structure
      - None yet. Reserving a cold read's buffer space when its decode job is admitted,
        not at acceptance, would leave the buffer to hot reads while cold reads wait.
      - top: ``parked_migration_throughput`` (first phase, fails)
+   * - P18
+     - The window planner filled the window run after run, each run waiting for the fill,
+       bank set and port of the one before, after the context choice. The path from one
+       context's run queue read position to the other context's entry count missed setup
+       by 45.9 ps in the synthesis of the whole block.
+     - timing
+     - Each run carries its end position in the block from the parser. The planner
+       derives the reach, source banks and port need of the four heads in parallel, splits
+       the matches over the two ports by trying the eight assignments in a fixed order, and chooses
+       the context a cycle ahead.
+     - decompressor unit: every test, with the plan's bank assertion; ``make synth`` has
+       not been run again on the rebuilt planner

@@ -619,7 +619,9 @@ from 1,021,073 cells to 795,635. The worst path of the block starts at the read 
 of one context's run queue, runs through the window planner and ends at the entry count
 of the other context's run queue, and misses by 45.9 ps. The worst path of the previous
 run had +131.3 ps and ran from the read pointer of a context's block information queue to
-the read position of its run queue.
+the read position of its run queue. The window planner has since been rebuilt so that no run
+waits for the one before it and the context is chosen a cycle ahead (see the LZ4
+decompressor section). The synthesis of the whole block has not been run again since.
 Before the change Yosys generic synthesis of the decompressor alone (``read_slang`` of
 ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black boxes, then ``proc``,
 ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
@@ -642,13 +644,14 @@ the flop bits fall by about 16,000 here rather than 33,000.
      - 12,607
      - 52
 
-Each run queue holds 16 runs of 155 bits (kind, length, offset, code and 16 literal
-bytes). Up to four runs are written per cycle at any entry, and four heads are read
+Each run queue holds 16 runs of 166 bits (kind, length, end position, offset, code and
+16 literal bytes). Up to four runs are written per cycle at any entry, and four heads are read
 through 16-way selects, so every bit has a four-way write select and feeds four read
 trees. The queues stay in flops. The planner computes the pop count from the heads in the
 same cycle, so the next heads are known only at the end of the cycle that uses them, and
-a RAM read has no cycle to take. A depth of 8 was tried in the decompressor unit test and
-lowered the decode rate as follows, so the depth stays 16.
+a RAM read has no cycle to take. A depth of 8 was tried in the decompressor unit test,
+with the window planner that preceded the present one, and lowered the decode rate as
+follows, so the depth stays 16.
 
 .. list-table::
    :header-rows: 1
@@ -930,16 +933,27 @@ end of job entry, so a job completes only after its whole block has been validat
 shared executor fills a 16-byte output window per cycle with up to four runs, carrying the
 rest of a run into the next cycle. Offsets below 16 repeat their pattern inside the
 window, and a later match may copy bytes that an earlier match wrote in the same window. A
-match whose source lies more than 16 bytes back reads the history through one of two read
-ports. A port addresses its sixteen byte banks one by one, so it serves every match of the
-window whose source bytes fall in banks it has not yet given to another match. The window
-ends before the first match that finds no port with its banks free. The host context goes
+match whose first byte in the window has its source more than 16 bytes back reads the
+history through one of two read ports. A port addresses its sixteen byte banks one by one,
+so it serves every match of the window whose source bytes fall in banks it has not given
+to another match. Output lines carry their class, destination tag and line index.
+
+Each run carries its end position in the block, which the parser takes from the output
+positions it already computes for validation. The window planner holds the output position of each
+context. From it and the end positions of the four heads it finds at once how far each run
+reaches into the window, which source banks it reads and whether it needs a port, so no
+run waits for the fill of the run before it. Two matches that need a port clash when
+their banks overlap. A run joins the window while every run before it ends inside the
+window and the matches taken can still be split over the two ports. With at most four runs
+the split fails only when three matches clash pairwise, and only then is a match left for
+the next window. The planner gives the first run port 0 and takes the first split that
+separates every clash. The context of the next window is chosen at the end of the cycle
+from the run counts that remain after that cycle's pops and pushes. The host context goes
 first, so a host job preempts a promotion at any cycle and the promotion resumes with its
 state intact. An urgent promotion, and a policy promotion while ``i_promo_urgent`` is
 raised, goes first once ``URGENT_PASSES`` (8) host jobs have ended while the raise or an
 urgent job was held. The count clears when neither is held, so it spans the copy phase of
-a promotion and bounds the wait of the host write behind it. Output lines carry their
-class, destination tag and line index.
+a promotion and bounds the wait of the host write behind it.
 
 .. list-table::
    :header-rows: 1
@@ -984,10 +998,13 @@ their output in a cycle without a read. The platform's own model ORs the data in
 word without the mask and drives unknown data in a cycle without a read. The decompressor
 unit test also passes with the models changed to drive unknown data in that cycle.
 
-The unit testbench measures the decode rate one job at a time without memory stalls. The
-rate is 1,024 bytes over the cycles from the last input beat to the last line, which
-include about 8 cycles of pipeline start-up per block, so a block decoded at a full window
-every cycle shows 14.2 bytes per cycle. The last column counts from job submission and
+The decompressor unit testbench (``make -C dv/unit/lz4_dec test``) measures the decode
+rate one job at a time without memory stalls, on four pages of each corpus and on two
+shaped blocks. The block rate is 1,024 bytes over the cycles from the last input beat to
+the last line, which include about 8 cycles of pipeline start-up, so a block decoded at a
+full window every cycle shows 14.2 bytes per cycle. The steady rate leaves the start-up
+out and is the 960 bytes of lines 2 to 16 over the cycles from the first line to the last.
+The target of both is 16 bytes per cycle. The last column counts from job submission and
 includes the fetch.
 
 .. list-table::
@@ -996,51 +1013,64 @@ includes the fetch.
    * - Blocks
      - Stored bytes
      - Cycles to last line
-     - Bytes per cycle
+     - Block rate (B/cycle)
+     - Steady rate (B/cycle)
      - Cycles from submission
    * - zero corpus
      - 14.0
      - 72.0
      - 14.22
-     - 104.5
+     - 16.00
+     - 106.3
    * - sparse corpus
      - 80.9
      - 72.0
      - 14.22
-     - 107.7
+     - 16.00
+     - 106.9
    * - text corpus
      - 623.4
      - 76.1
      - 13.45
-     - 119.8
+     - 15.10
+     - 117.3
    * - pointer corpus
      - 661.3
      - 73.8
      - 13.88
-     - 119.0
+     - 15.72
+     - 119.4
    * - float corpus
      - 1,024.0
      - 72.0
      - 14.22
-     - 121.5
+     - 16.00
+     - 120.9
    * - random corpus
      - 1,024.0
      - 72.0
      - 14.22
-     - 121.2
+     - 16.00
+     - 121.9
    * - 113 sequences of 4 literals and a 5-byte match
      - 799.0
      - 73.0
      - 14.03
-     - 117.8
+     - 16.00
+     - 118.5
    * - 250 bare 4-byte matches with offsets of 32 or more
      - 775.0
-     - 82.8
-     - 12.37
-     - 131.0
+     - 82.5
+     - 12.41
+     - 13.76
+     - 128.8
 
-The bare 4-byte matches fall short of a full window because two matches of one window
-often need the same bank of both ports.
+The text and pointer corpora fall short in the steady state on windows that already hold
+the four runs that the two-sequence rule of the parser allows, and the text corpus also
+on windows in which a third match clashes with two others. The bare 4-byte matches fall short because three matches of one window often need the same
+history bank, which the two read ports cannot serve, so the third waits for the next
+window. The planner that preceded the present one gave 12.30 and 13.62 bytes per cycle on
+the same blocks (block and steady rate), and equal figures on every other row.
 
 LZ4 compressor
 ~~~~~~~~~~~~~~

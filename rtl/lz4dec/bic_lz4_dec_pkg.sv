@@ -78,6 +78,7 @@ package bic_lz4_dec_pkg;
   typedef struct packed {
     run_kind_e                 kind;
     logic [OUT_POS_W-1:0]      len;
+    logic [OUT_POS_W-1:0]      end_pos;
     logic [OFFSET_W-1:0]       offset;
     dec_code_e                 code;
     logic [WIN_BYTES-1:0][7:0] data;
