@@ -47,7 +47,6 @@ module bic_lz4_dec
   localparam logic [CREDIT_W-1:0] BLOCK_CREDITS = CREDIT_W'(LINES_PER_BLOCK);
   localparam int PASS_W = $clog2(URGENT_PASSES + 1);
 
-  logic [SEQ_NUM_W-1:0] seq_r;
   logic [CLASSES-1:0][CREDIT_W-1:0] credit_r;
 
   logic [CLASSES-1:0] job_valid;
@@ -79,7 +78,6 @@ module bic_lz4_dec
   logic [CLASSES-1:0] info_valid;
   dec_info_t [CLASSES-1:0] info;
   logic [CLASSES-1:0] info_pop;
-  logic [CLASSES-1:0][SEQ_NUM_W-1:0] head_seq;
   logic promo_urgent_r;
   logic promo_urgent;
   logic urgent_open;
@@ -98,15 +96,6 @@ module bic_lz4_dec
   assign o_host_job_ready = job_ready[DEC_HOST];
   assign o_promo_job_ready = job_ready[DEC_PROMO];
 
-  // job age, shared by both classes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seq_r <= '0;
-    end else if ((job_valid & job_ready) != '0) begin
-      seq_r <= seq_r + 1'b1;
-    end
-  end
-
   // input slots and fetch per class
   bic_lz4_dec_fetch #(
       .INPUT_SLOTS(HOST_INPUT_SLOTS),
@@ -119,7 +108,6 @@ module bic_lz4_dec
       .i_job_valid  (job_valid[DEC_HOST]),
       .o_job_ready  (job_ready[DEC_HOST]),
       .i_job        (job[DEC_HOST]),
-      .i_seq        (seq_r),
       .i_boost      (1'b0),
       .o_req_valid  (o_rd_req_valid[DEC_HOST]),
       .o_req        (o_rd_req[DEC_HOST]),
@@ -150,7 +138,6 @@ module bic_lz4_dec
       .i_job_valid  (job_valid[DEC_PROMO]),
       .o_job_ready  (job_ready[DEC_PROMO]),
       .i_job        (job[DEC_PROMO]),
-      .i_seq        (seq_r),
       .i_boost      (i_promo_urgent),
       .o_req_valid  (o_rd_req_valid[DEC_PROMO]),
       .o_req        (o_rd_req[DEC_PROMO]),
@@ -258,10 +245,6 @@ module bic_lz4_dec
 
   assign passed_all = (passed_r == PASS_W'(URGENT_PASSES));
 
-  // the promotion always compares older, so the urgent input alone decides the order
-  assign head_seq[DEC_HOST] = info[DEC_HOST].seq;
-  assign head_seq[DEC_PROMO] = info[DEC_HOST].seq - 1'b1;
-
   // window planning, execution and line assembly
   bic_lz4_dec_plan #(
       .QUEUE_DEPTH(RUN_QUEUE_DEPTH)
@@ -272,7 +255,6 @@ module bic_lz4_dec
       .i_push  (run_push),
       .i_heads (run_heads),
       .o_pop   (run_pop),
-      .i_seq   (head_seq),
       .i_urgent(promo_urgent && passed_all),
       .o_plan  (plan)
   );

@@ -13,7 +13,6 @@ module bic_lz4_dec_fetch
     input  logic                         i_job_valid,
     output logic                         o_job_ready,
     input  dec_job_t                     i_job,
-    input  logic         [SEQ_NUM_W-1:0] i_seq,
     input  logic                         i_boost,
     // memory read request and data
     output logic                         o_req_valid,
@@ -44,7 +43,7 @@ module bic_lz4_dec_fetch
   localparam int RAM_DEPTH = INPUT_SLOTS * SLOT_BEATS;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int BEAT_CNT_W = 5;
-  localparam int QUEUE_W = $bits(dec_job_t) + SEQ_NUM_W;
+  localparam int QUEUE_W = $bits(dec_job_t);
   localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = SLOT_IDX_W'(INPUT_SLOTS - 1);
 
   typedef enum logic [1:0] {
@@ -56,7 +55,6 @@ module bic_lz4_dec_fetch
 
   slot_state_e [INPUT_SLOTS-1:0] state_r;
   dec_job_t [INPUT_SLOTS-1:0] job_r;
-  logic [INPUT_SLOTS-1:0][SEQ_NUM_W-1:0] seq_r;
   logic [INPUT_SLOTS-1:0][BEAT_CNT_W-1:0] last_beat_r;
   logic [INPUT_SLOTS-1:0][BEAT_CNT_W-1:0] count_r;
   logic [INPUT_SLOTS-1:0] err_r;
@@ -72,7 +70,6 @@ module bic_lz4_dec_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_W-1:0] queue_data;
   dec_job_t queue_job;
-  logic [SEQ_NUM_W-1:0] queue_seq;
   logic alloc;
   logic beat_hit;
   logic [SLOT_IDX_W-1:0] beat_slot;
@@ -101,15 +98,14 @@ module bic_lz4_dec_fetch
       .i_rst_n(i_rst_n),
       .i_valid(i_job_valid),
       .o_ready(o_job_ready),
-      .i_data ({i_job, i_seq}),
+      .i_data (i_job),
       .o_valid(queue_valid),
       .i_ready(alloc),
       .o_data (queue_data),
       .o_count(queue_count)
   );
 
-  assign queue_job = queue_data[QUEUE_W-1:SEQ_NUM_W];
-  assign queue_seq = queue_data[SEQ_NUM_W-1:0];
+  assign queue_job = queue_data;
 
   // beats covered by the job, from the line holding its first byte
   assign fetch_len = queue_job.raw ? BLOCK_LEN_W'(BLOCK_BYTES) : queue_job.len;
@@ -170,7 +166,6 @@ module bic_lz4_dec_fetch
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       job_r[alloc_ptr_r] <= queue_job;
-      seq_r[alloc_ptr_r] <= queue_seq;
       last_beat_r[alloc_ptr_r] <= fetch_last;
       req_r.addr <= {queue_job.addr[MEM_ADDR_W-1:6], 6'b0};
       req_r.len <= AXI_LEN_W'(fetch_last);
@@ -191,7 +186,6 @@ module bic_lz4_dec_fetch
   assign o_start.base = slot_base(start_ptr_r);
   assign o_start_info.addr = job_r[start_ptr_r].addr;
   assign o_start_info.tag = job_r[start_ptr_r].tag;
-  assign o_start_info.seq = seq_r[start_ptr_r];
   assign o_start_info.urgent = job_r[start_ptr_r].urgent;
 
   // input beats

@@ -17,7 +17,6 @@ package bic_lz4_dec_pkg;
   localparam int HIST_ROWS = BLOCK_BYTES / WIN_BYTES;
   localparam int HIST_ROW_W = 6;
   localparam int DEC_TAG_W = 8;
-  localparam int SEQ_NUM_W = 8;
   localparam int CREDIT_W = 8;
   localparam int CLASSES = 2;
 
@@ -64,7 +63,6 @@ package bic_lz4_dec_pkg;
   typedef struct packed {
     logic [MEM_ADDR_W-1:0] addr;
     logic [DEC_TAG_W-1:0]  tag;
-    logic [SEQ_NUM_W-1:0]  seq;
     logic                  urgent;
   } dec_info_t;
 

@@ -11,8 +11,6 @@ module bic_lz4_dec_plan
     input  logic  [CLASSES-1:0][       $clog2(RUNS+1)-1:0] i_push,
     input  run_t  [CLASSES-1:0][                 RUNS-1:0] i_heads,
     output logic  [CLASSES-1:0][       $clog2(RUNS+1)-1:0] o_pop,
-    // age of the oldest job of each context
-    input  logic  [CLASSES-1:0][            SEQ_NUM_W-1:0] i_seq,
     input  logic                                           i_urgent,
     // planned window
     output plan_t                                          o_plan
@@ -27,7 +25,6 @@ module bic_lz4_dec_plan
   plan_t plan_r;
 
   logic [CLASSES-1:0] ready_next;
-  logic [SEQ_NUM_W-1:0] age_gap;
   dec_class_e ctx_nxt;
   run_t [RUNS-1:0] heads;
   logic [RUN_COUNT_W-1:0] count;
@@ -60,14 +57,13 @@ module bic_lz4_dec_plan
     return arc;
   endfunction
 
-  // context for the next cycle: host first, an urgent promotion when its job is older
+  // context for the next cycle: host first, an urgent promotion once released
   for (genvar c = 0; c < CLASSES; c++) begin : g_ready
     assign ready_next[c] = (i_count[c] != RUN_COUNT_W'(o_pop[c])) || (i_push[c] != '0);
   end
 
-  assign age_gap = i_seq[DEC_PROMO] - i_seq[DEC_HOST];
-  assign ctx_nxt = (ready_next[DEC_PROMO] && (!ready_next[DEC_HOST] ||
-      (i_urgent && age_gap[SEQ_NUM_W-1]))) ? DEC_PROMO : DEC_HOST;
+  assign ctx_nxt = (ready_next[DEC_PROMO] && (!ready_next[DEC_HOST] || i_urgent)) ?
+      DEC_PROMO : DEC_HOST;
 
   assign heads = i_heads[ctx_r];
   assign count = i_count[ctx_r];
