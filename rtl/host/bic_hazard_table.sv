@@ -313,8 +313,8 @@ module bic_hazard_table
   // A request can wait on a fill or a migration for any number of later loads. Loads stop
   // before a live entry falls half the sequence space behind, because older() would then
   // take it for a younger one and the compare would miss it. Only the top AGE_W bits are
-  // subtracted, so the stop comes between 6,145 and 8,190 loads behind, which leaves room
-  // for the load that follows in the cycle of the registered stop.
+  // subtracted, so the stop comes 24,577 to 28,672 loads behind, and one more load can
+  // follow in the cycle of the registered stop.
   always_comb begin
     for (int e = 0; e < TAGS; e++) begin
       aged[e] = state_r[e] != ENTRY_FREE &&

@@ -57,7 +57,7 @@ package bic_pkg;
   localparam int RBUF_BEATS = 128;
   localparam int WBUF_BEATS = 128;
   localparam int BUF_IDX_W = 7;
-  localparam int SEQ_W = 14;
+  localparam int SEQ_W = 16;
 
   // migration slots
   localparam int SLOTS = 8;

@@ -1218,7 +1218,7 @@ module bic_hazard_tb;
     reset_env();
     mig_delay = delay;
     age_limit = (1 << (SEQ_W - 1)) - 2;
-    age_floor = 6145;
+    age_floor = 6 * (1 << (SEQ_W - 4)) + 1;
     add_page(30, KIND_ZERO, 1'b1);
     add_page(31, KIND_HOT, 1'b1);
     add_req(1'b1, 30, 0, 7);
@@ -1239,7 +1239,7 @@ module bic_hazard_tb;
     if (stop && (fillers <= age_limit + 2 || r_acc_cyc[age_limit+2] <= r_done_cyc[0]))
       fail("intake ran past half the sequence space");
     if (stop && r_acc_cyc[age_floor] >= r_done_cyc[0])
-      fail("intake stopped before 6,145 loads behind the parked write");
+      fail($sformatf("intake stopped before %0d loads behind the parked write", age_floor));
     finish_test(name);
   endtask
 
