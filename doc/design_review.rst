@@ -357,3 +357,16 @@ Ports and structure
        that waits on a promotion is in the specification.
      - top: ``cold_promote_starve`` (each write against the bound), ``cold_latency_urgent``
        (cold reads during such a promotion)
+   * - P14
+     - A write reaches a page just after its demotion commits and parks on the
+       write-triggered promotion that follows. The DRAM model answers each extent fetch
+       4,000 cycles late, so the promotion copies for about 16,600 cycles while hot
+       requests to other pages go on. With a 14-bit sequence number, the hazard table's
+       age stop closed intake once the write was 6,145 loads behind, and no host request
+       was taken for 9,269 cycles.
+     - stall
+     - The sequence number has 16 bits, so intake stops only once a waiting request is
+       24,577 to 28,673 loads behind. The stop itself stays, because two requests that both
+       outlived a shorter range could no longer be ordered.
+     - top: ``parked_migration_throughput`` (second phase); hazard unit: ``seq_wrap``
+       (intake runs past the old stop and stops before half the range)

@@ -188,6 +188,14 @@ write tag or write buffer space. A read of the same page taken on AR in that tim
 inside the block until the write is placed, and AR stays low meanwhile. Reads of other pages
 are not held back, except behind a write that is to be rejected.
 
+A request that waits for a long time, such as a write to a compressed page that waits on
+the promotion of its page, holds back requests to other pages only after many later
+requests. Every accepted request that is not rejected enters the request pipeline in
+acceptance order. Intake stops for a waiting request once between 24,577 and 28,673 later
+requests have entered the pipeline, never earlier, and it resumes when that request
+finishes. Up to eight requests accepted meanwhile wait in the intake queue, and AR and AW
+then stall. Rejected requests are not counted.
+
 The low six bits of AxADDR are ignored, so the first beat of a burst covers its whole
 64-byte line, and a write changes exactly the bytes whose strobe is set. A write whose
 strobes are all clear is still a write: on a zero page it gives the page a frame.

@@ -103,11 +103,31 @@ Requests woken by one event are replayed oldest first through a two-level age se
 Same-line order does not depend on that choice, because every replay repeats the age-based
 compare against every entry that is not access done, parked entries included.
 
-The age is a 14-bit sequence number taken at intake and compared modulo its range. The
-intake stop looks only at the top four bits of the distance, and intake stops once a live
-request is between 6,145 and 8,190 loads behind. A request parked on a migration therefore
-holds intake only after at least 6,145 later requests, and the compare never mistakes an
-old entry for a young one.
+The age is a 16-bit sequence number taken at intake and compared modulo its range. The
+intake stop subtracts only the top four bits of each live request's number from those of
+the next number and stops loads when the difference reaches seven. For a request numbered
+s this happens 28,672 minus (s modulo 4,096) loads later, so between 24,577 and 28,672
+later loads. The stop is registered, so one more load can follow it. A live request is
+then at most 28,673 loads behind, below half the range of 32,768, and the compare never
+mistakes an old entry for a young one.
+
+The width is set by requests that wait on a migration. A write to a compressed page parks
+on the promotion it starts, and a promotion whose extent fetches are slow can take tens of
+thousands of cycles, while hot requests to other pages keep loading at up to one per
+cycle. They need nothing the parked write holds, so the range should outlast the
+promotion. With 14 bits, a write parked for about 16,600 cycles in
+``parked_migration_throughput`` stopped intake after 6,145 later loads, and no host request
+was taken for 9,269 cycles. With 16 bits a request can wait 24,577 cycles at the full load
+rate before intake stops. That covers the specified wait of a write on a promotion with up
+to 12 migrations or host writes ahead of it (23,600 cycles), though not the 128,000 cycles
+of the worst case of seven migrations and 63 writes.
+
+The two extra bits cost 294 flops (128 entries, 16 group winners of the replay pick, the
+pick, the next number and the stage 1 copy). They add no carry level to the compares of
+the replay pick, because the sign of a 16-bit difference takes the same four levels of a
+prefix tree as a 14-bit one. This was reasoned from the RTL and not measured in synthesis.
+Relative compares against the oldest live request would not help, because the stop is
+already bounded by the oldest live request alone, which here is the parked write itself.
 
 Access done is the point at which the memory access of a request has finished: the last
 read beat delivered by the memory port, the end marker of a cold read, the memory B of a

@@ -257,7 +257,7 @@ Review findings and targets
        printed. Nothing in the specification bounds the wait except the watchdog, and it is
        set by the held memory writes plus the decode. Hot traffic must not pause for more
        than 1,000 cycles and must keep at least half of the port bandwidth, because intake
-       may stop only after 6,145 later requests.
+       may stop only after 24,577 later requests.
      - O4, B5
    * - ``mig_port_hold`` (five seeds)
      - Demotions of three pages of every corpus, then policy promotions and write-triggered
