@@ -3,7 +3,7 @@
 module bic_hazard_tb;
   import bic_pkg::*;
 
-  localparam int MAX_REQS = 9000;
+  localparam int MAX_REQS = (1 << (SEQ_W - 1)) + 1000;
   localparam int LINES = 64;
   localparam int HOST_SLOT_COUNT = 2;
 
