@@ -125,7 +125,9 @@ of the worst case of seven migrations and 63 writes.
 The two extra bits cost 294 flops (128 entries, 16 group winners of the replay pick, the
 pick, the next number and the stage 1 copy). They add no carry level to the compares of
 the replay pick, because the sign of a 16-bit difference takes the same four levels of a
-prefix tree as a 14-bit one. This was reasoned from the RTL and not measured in synthesis.
+prefix tree as a 14-bit one. The depth was reasoned from the RTL and not measured. A run
+of Yosys ``synth -noabc`` on ``bic_host_pipe`` alone, outside the make targets, counted 294
+more flop bits and 3,234 more generic cells at 16 bits (98,691 against 95,457).
 Relative compares against the oldest live request would not help, because the stop is
 already bounded by the oldest live request alone, which here is the parked write itself.
 
