@@ -391,14 +391,16 @@ Ports and structure
    * - P16
      - A write reaches a page just after its demotion commits and parks on the
        write-triggered promotion that follows. The DRAM model answers each extent fetch
-       4,000 cycles late, so the promotion copies for 16,500 cycles. Once the write is 6,145
-       loads behind, the hazard table's age stop closes intake, and every host request
-       waits over 9,000 cycles for that one promotion.
+       4,000 cycles late, so the promotion copies for about 16,600 cycles while hot
+       requests to other pages go on. With a 14-bit sequence number, the hazard table's
+       age stop closed intake once the write was 6,145 loads behind, and no host request
+       was taken for 9,269 cycles.
      - stall
-     - None yet. A wider sequence number only moves the stop. Marking an entry that
-       reaches the age limit as older than every later load, in the compare and in the
-       replay pick, would remove it.
-     - top: ``parked_migration_throughput`` (second phase, fails)
+     - The sequence number has 16 bits, so intake stops only once a waiting request is
+       24,577 to 28,673 loads behind. The stop itself stays, because two requests that both
+       outlived a shorter range could no longer be ordered.
+     - top: ``parked_migration_throughput`` (second phase); hazard unit: ``seq_wrap``
+       (intake runs past the old stop and stops before half the range)
    * - P17
      - With 24 host cold reads of one line or one block open, their read buffer blocks are
        reserved from acceptance until their decode ends. A read at the head of AR that finds
