@@ -57,9 +57,11 @@ $(BUILD)/sim_alloc/Vbic_alloc_formal_tb: $(ALLOC_SRC)
 	verilator $(VFLAGS) --top-module bic_alloc_formal_tb -Mdir $(dir $@) $(ALLOC_SRC) \
 		> $(BUILD)/sim_alloc.build.log 2>&1 || { tail -n 40 $(BUILD)/sim_alloc.build.log; exit 1; }
 
+# the harness builds only the AXI half of the host port, so the park kinds of the host
+# package, used by the request pipeline, are unused here
 $(BUILD)/sim_host/Vbic_host_order_formal_tb: $(HOST_SRC)
 	@mkdir -p $(dir $@)
-	verilator $(VFLAGS) --top-module bic_host_order_formal_tb -Mdir $(dir $@) $(HOST_SRC) \
+	verilator $(VFLAGS) -Wno-UNUSEDPARAM --top-module bic_host_order_formal_tb -Mdir $(dir $@) $(HOST_SRC) \
 		> $(BUILD)/sim_host.build.log 2>&1 || { tail -n 40 $(BUILD)/sim_host.build.log; exit 1; }
 
 # the same properties as concurrent assertions under random stimulus

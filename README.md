@@ -47,14 +47,16 @@ Working in `bic_top` and tested at the top level:
   latest write accepted before it. A hazard table of 128 tag entries and 8 migration
   entries parks and replays conflicting requests.
 - Metadata cache of 2,048 entries (4 ways, write-back, 16 misses in flight, pinning), which
-  cleans its dirty entries in free cycles while the demotion scanner runs.
+  cleans its dirty entries while the demotion scanner runs, in free cycles or in a
+  one-cycle bubble taken after 15 cycles without one.
 - Zero pages: reads return zeros without a memory access, and the first write gives the
   page a frame through a zero-page fill.
 - Cold reads: one decompressor job per 1 KB block the burst covers, critical block first,
   with full stream validation. A failed block answers the read with SLVERR and is logged.
 - LZ4 decompressor with a 16-byte output window, two sequences per cycle (four bare
-  matches), and separate host and promotion contexts, so a host job preempts a policy
-  promotion.
+  matches), and separate host and promotion contexts, so a host job preempts a promotion.
+  A promotion that a host write waits on goes first once eight host jobs have passed it,
+  which bounds the wait of that write.
 - LZ4 compressor at 8 input bytes per cycle with a banked hash table, raw fallback and a
   3 KB staging buffer per page.
 - Promotion on a host write to a cold page and on the policy's hotness threshold, and
@@ -82,19 +84,22 @@ The interface is specified in `doc/interface.rst`, the units in
 make lint test elab mutants coverage formal
 ```
 
-This is the test command that CI runs, after `.ci/run` has installed the packages it uses.
-`make test` prints every measurement and ends with a line `N passed, N failed`. Tests
-listed in `dv/tests/known_issues.txt` run and are reported without failing the target.
-`make coverage` runs the top-level tests again on a coverage build and prints line and
-branch coverage of `rtl/` per folder and the bins hit of every cover point of the test
-plan, and `make formal` runs the SymbiYosys proofs and the same properties in Verilator. Outside CI, `make model` runs the Murphi models with rumur,
-`make synth` synthesizes and times the design in the OpenROAD flow for ASAP7, `make gl`
-starts the synthesized netlist from unknown state in Icarus Verilog, and `make pnr` runs
-the whole flow.
+This is the test command that CI runs. `.ci/run` installs the packages it uses and runs
+these targets in groups to save time: `formal` first, with `lint` and `elab` beside it,
+then `test`, then `mutants` beside `coverage`. Every target fails the run when its check
+fails. `make test` prints every measurement and ends with a line `N passed, N failed`.
+Tests listed in `dv/tests/known_issues.txt` run and are reported without failing the
+target. `make coverage` runs the top-level tests again on a coverage build and prints line
+and branch coverage of `rtl/` per folder and the bins hit of every cover point of the test
+plan, and `make formal` runs the SymbiYosys proofs and the same properties in Verilator.
+Outside CI, `make model` runs the Murphi models with rumur, `make synth` synthesizes and
+times the whole block in the OpenROAD flow for ASAP7, `make gl` runs the synthesized
+netlist in Icarus Verilog, and `make pnr` lays out the units of `PNR_UNITS` one by one and
+prints a table of their results.
 
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Icarus Verilog 13 and
-Verible come with the machine image. liblz4 comes from Debian's `liblz4-dev` and rumur
-from Debian's `rumur`.
+Verible come with the machine image. liblz4 comes from Debian's `liblz4-dev`, ccache from
+Debian's `ccache` and rumur from Debian's `rumur`.
 
 ## Layout
 
