@@ -1047,6 +1047,12 @@ not marked required are printed as reported.
      - no
      - the same, for each pair of waiting and granted source (compressor or promotion fetch
        waiting, scanner, compressor or promotion fetch granted)
+   * - ``bic_meta_decide.miss_blocked_by_pins``
+     - no
+     - a miss finds every way of its set pinned or filling and waits
+   * - ``bic_meta_decide.refused_page_after_unpin``
+     - no
+     - a page whose miss was refused is looked up again after a migration of its set ends
 
 The corner bins are sampled as follows.
 

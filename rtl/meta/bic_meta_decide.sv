@@ -557,8 +557,10 @@ module bic_meta_decide
       (status == MC_RETRY) |-> watch_wait_r <= UNPIN_WAIT_MAX)
   else $error("bic_meta_decide: miss refused %0d cycles after an unpin in its set", watch_wait_r);
 
+  miss_blocked_by_pins :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_miss);
 
+  refused_page_after_unpin :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       watch_valid_r && watch_unpinned_r && is_host_op && (i_page == watch_page_r));
 `endif

@@ -112,10 +112,11 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | dv/protocol, dv/formal | Murphi models, SymbiYosys proofs |
 | dv/mutants | table of planted faults |
 | dv/coverage | coverage exclusions |
+| dv/gl, dv/macros | gate-level testbench with its input generator, simulation models of the RAM macros |
 | doc/ | specification and design notes |
 | syn/ | OpenROAD flow configuration and constraints |
 | sw/ | register header |
-| scripts/ | elaboration, timing, mutant and coverage scripts |
+| scripts/ | elaboration, timing, layout report, mutant and coverage scripts |
 
 ## Measured results
 
