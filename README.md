@@ -129,101 +129,127 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
 | random 64 B hot reads and writes, 4,096 pages | reported | 49.3% | `make test` (perf_hot_large) |
 | the same with a write parked on a slow zero-page fill | at least 90% | 100.00% | `make test` (parked_throughput) |
+| hot reads with every write tag busy, share of port | reported | 89.25% | `make test` (perf_write_tags_full) |
 | cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
 | the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
+| the same while a promotion that a host write waits on decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_urgent) |
 | the same, block of 113 short sequences, and block of bare 4-byte matches | at most 160 cycles | 130, 138 | `make test` (cold_latency, cold_latency_match4) |
-| decompressor output rate per block, from last input beat to last line | 16 B per cycle | 13.4 to 14.2 (12.4 on bare 4-byte matches) | `make test` (unit lz4_dec) |
+| write to a cold page among steady cold reads, B after acceptance | the specification's bound (7,400 cycles for the worst write of the test) | 1,483 cycles | `make test` (cold_promote_starve) |
+| decompressor steady output rate (lines 2 to 16 of a block) | 16 B per cycle | 16.00 on the zero, sparse, float and random corpora and on short sequences; 15.72 pointer, 15.10 text, 13.76 bare 4-byte matches (missed) | `make test` (unit lz4_dec) |
+| decompressor rate per block, from last input beat to last line | reported | 13.45 to 14.22 (12.41 on bare 4-byte matches) | `make test` (unit lz4_dec) |
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | -45.9 ps (missed) | `make synth SYNTH_HIERARCHICAL=1` |
-| cells, flops, area of `bic_top` | reported | 795,635 cells, 90,234 flops, 174 macros, 138,036 um2 | `make synth SYNTH_HIERARCHICAL=1` |
-| control outputs of the netlist after reset from unknown state | all known | all known | `make gl` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | -45.9 ps on the tree before the planner rebuild (missed); not run since | `make synth SYNTH_HIERARCHICAL=1` |
+| layout of `bic_csr`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 23,633 cells, 3,016.7 um2, setup 1,253.2 / 1,945.3 ps, hold 45.0 / 30.6 ps (WC / BC), 0 DRC, 0 unrouted | `make pnr` |
+| layout of `bic_mig_copy` | as above | stopped in clock tree synthesis (1,012 hold buffers, limit reached, worst hold -102.8 ps) (missed) | `make pnr` |
+| layout of the other units | as above | not run | `make pnr` |
+| control outputs of the netlist after reset from unknown state | all known | not run on this tree (all known on the netlist of the previous landing) | `make gl` |
+| host traffic on the synthesized netlist against the reference model | pass | not run on a netlist; the same testbench passed on the RTL in Verilator, outside the make targets (1,551 cycles, 105 beats) | `make gl` |
 | planted faults | killed, at most two waived | 35 rows: 34 killed, 1 waived | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 95.7% (91.7% to 100% per folder) | `make coverage` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 95.6% (91.7% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 97.2% (94.2% to 100% per folder) | `make coverage` |
-| cover points of the test plan, top-level tests | every bin of a required point hit | 12 of 12 required points, 90 of 90 bins (1 excluded), 7 reported points with 22 of 22 bins | `make coverage` |
+| cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 94 of 94 bins (1 excluded), 10 reported points with 26 of 28 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass | `make formal` |
+| `.ci/run` on a clean clone, 8 cores | aim of 30 minutes | 27 minutes 6 seconds, with a low-priority seed sweep beside it (497 passed, 1 failed as listed) | `.ci/run` |
 
-The synthesis figures come from `make synth SYNTH_HIERARCHICAL=1` on the whole block, in
-the stock OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk` and
-`syn/constraint.sdc`. Every RAM over 4,096 bits is on an ASAP7 macro, and so are the
-decompressor's history banks. Setup was timed at the slow corner before placement, on data
-pins only, because the reset has no buffer tree until placement. No input reaches an
-output combinationally. The worst path runs in the decompressor, from the read position of
-one context's run queue through the window planner to the entry count of the other
-context's run queue, and misses by 45.9 ps (13 endpoints fail, 153 ps in total). Every
-other unit has at least 872 ps of slack. The hold check, the fast corner and the layout
-were not run. The run was made on the tree of this landing before the W hold register of
-the host port was added.
+The cold read latency counts from the AR handshake to the first R beat. The steady
+decompressor rate counts the 960 bytes of lines 2 to 16 of a block over the cycles from its
+first line to its last, and the rate per block every cycle from the last input beat of a
+block to its last output line.
 
-`make gl` compiles the netlist of that run with the ASAP7 cell models and the macro models
-in `dv/macros` in Icarus Verilog 13. It starts from unknown state, holds reset for 16
-cycles, reads the `ID` register in the first cycle after reset and runs 66 more cycles
-with the ports idle. Every READY, VALID, `o_host_rlast`, `o_mem_wlast`, `o_irq` and the
-APB `pready` and `pslverr` must be known from the first reset edge on, and every READY,
-VALID, `o_irq` and `pready` must be low during reset. It passed in 3 minutes 40 seconds,
-most of it to compile the netlist.
+The last synthesis of the whole block (`make synth SYNTH_HIERARCHICAL=1`, stock OpenROAD
+flow for ASAP7 with the slang frontend, `syn/config.mk` and `syn/constraint.sdc`, slow
+corner before placement, data pins only) was made before the decompressor's window planner
+was rebuilt, and missed setup by 45.9 ps on the planner. The rebuilt planner has been timed
+only in parts, outside the make targets: the two run queues with the planner gave +1,424 ps
+and the parser with a run queue +855.9 ps. A synthesis of the whole block on this tree was
+started but did not finish within the time of this landing, so the per-unit table in
+`doc/microarchitecture.rst` still gives the earlier run.
 
-The cold read latency counts from the AR handshake to the first R beat. The decompressor
-rate counts every cycle from the last input beat of a block to its last output line.
+`make pnr` lays out each unit of `PNR_UNITS` on its own from `syn/config.mk` and
+`syn/constraint.sdc` in the stock flow, times the routed result at WC and BC in OpenROAD,
+and prints cells, area, setup and hold slack per corner, router DRC violations and
+unrouted nets. It fails on a missing report or figure and on any miss. The default list is
+`bic_csr`, `bic_mig_copy`, `bic_migrate` and `bic_mem_port`, the units under about 40,000
+cells. `bic_csr` was laid out on the tree at the start of this landing's work and took 2
+hours 29 minutes on a shared machine.
+
+`make gl` builds a C program from the reference model, the corpus generator and liblz4
+that writes the DRAM image, register script, host bursts and expected data of one test,
+and runs the netlist with the ASAP7 cell models and `dv/macros` in Icarus Verilog 13. It
+first checks that every READY, VALID, `o_irq` and the APB `pready` and `pslverr` are known
+from the first reset edge and low during reset, then configures the block, runs INIT, and
+checks a zero-page read and fill, full and partial-strobe hot writes and reads, and reads
+of all four blocks of a text page packed by liblz4.
 
 The planted faults were run with `make mutants` on the tree of this landing. Rows leave
-the table only when their line is gone. Rows M11 to M15 left after the lines of the
-migration engine they were drawn on had been rewritten, and row M23 when the grant order
-queue of the host write stream was removed. That queue only gave a hint for the first beat
-of the next write, and the hint never decided whether a write met 6 cycles, so its removal
-left every latency figure unchanged (`write_queue_latency`, `perf_write_queue`,
-`perf_latency`).
+the table only when their line is gone, and rows whose line moved follow it.
 
 ## Known issues
 
-- `parked_migration_throughput` fails and is listed in `dv/tests/known_issues.txt`. With a
-  host write parked on a policy promotion whose frame writes are delayed 4,000 cycles, the
-  write waits 8,772 cycles while hot traffic never stalls more than 330 cycles, so intake
-  does not stop. The hot rate beside 24 open cold reads is 39.2%, below the test's own floor
-  of 50% (not a figure of the requirements), and no baseline without the parked write was
-  measured. In the demotion phase no demotion wrote an extent within 100,000 cycles. Neither
-  cause is traced.
-- `demote_watermarks` seed 1 hung once on an earlier tree (a write to a cold page got no B).
-  It has passed on seeds 1 to 7 since, but the cause was never traced.
-- The decompressor produces 12.4 bytes per cycle on a block of bare 4-byte matches against
-  16, because two matches in one window often need the same history bank of both read
-  ports. The corpus blocks measure 13.4 to 14.2 with about 8 cycles of start-up counted per
-  block. The cold read target is met on both (`cold_latency_match4`, 138 cycles).
-- Writes to cold pages among a steady stream of cold reads take up to 5,239 cycles
-  (printed by `cold_promote_starve`), because each promotion block waits behind the host
-  jobs already queued in the decompressor. The specification sets no bound.
+- `parked_migration_throughput` fails and is listed in `dv/tests/known_issues.txt`. Its
+  first phase reaches a hot rate of 29% to 44% beside 24 open cold reads (seeds 1 to 16 of
+  an earlier tree), against the test's own floor of 50%, which is not a figure of the
+  requirements. On seed 1 the rate is 35.2% with the parked write and 41.9% without it,
+  so the parked write is not the main cause. Open
+  cold reads hold their read buffer blocks from acceptance until their decode ends, and a
+  read that waits for a block holds AR, so hot reads wait behind it (design review P17).
+  Reserving a cold read's buffer space when its decode job is admitted would remove this
+  and has not been built. The second phase passes.
+- The decompressor's steady rate misses 16 bytes per cycle on three kinds of block: 13.76
+  on bare 4-byte matches, 15.10 on text and 15.72 on pointer tables. Three matches of one
+  window often need the same history bank, and two read ports cannot serve them. Counting
+  start-up, the rate per block is 12.41 to 14.22. The cold read target is met on every
+  corpus.
+- Setup at 320 MHz missed by 45.9 ps before placement in the last synthesis of the whole
+  block, which was made before the decompressor's window planner was rebuilt. The rebuilt
+  planner met timing with more than 800 ps in partial runs, but the whole block has not
+  been synthesized again, and the hold check and the fast corner have been run only on the
+  layout of `bic_csr`.
+- Layout: only `bic_csr` has been laid out, on the tree at the start of this landing's
+  work, before its error log and interrupt status changes. It met every check. The layout
+  of `bic_mig_copy` stops in clock tree synthesis because hold repair at the write data
+  pins of its promotion buffer macros reaches the flow's buffer limit (1,012 buffers,
+  worst hold slack -102.8 ps). The units past 40,000 cells (host port, metadata cache,
+  allocator, policy unit, decompressor, compressor) need reduced parameters or their
+  sub-units before `make pnr` can take them, and `bic_migrate` and `bic_mem_port` were not
+  run. A release needs all of them.
+- The gate-level test of `make gl` with host traffic has passed only on the RTL in
+  Verilator. It has not run on a synthesized netlist. It sends one burst at a time, with no
+  backpressure or memory errors.
+- The seed sweep of the 66 cold, migration, demotion, reset and stress tests reached seeds
+  1 to 16 (and 17 for the cap and cold tests), outside CI. It found no failure but the
+  known one above. Seeds 17 to 50 were not run.
+- A host request that waits on a migration for more than 24,577 later requests still
+  stops intake, because the 16-bit sequence number could not otherwise order it. The
+  specified wait of a write behind a promotion can exceed that with many migrations and
+  writes ahead of it.
+- A host cold read that arrives after eight host jobs have passed an urgent promotion waits
+  for that promotion's remaining blocks, and can miss 160 cycles. No test measures it.
+  Write-triggered promotions decode one after another, so writes to cold pages arriving
+  faster than about one per 450 cycles queue up (within the specification's bound).
+- While the scanner is active, the metadata cache's cleaning walk may take one lookup cycle
+  in sixteen from hot traffic. The cost was not measured.
+- A read of the page of a write whose last W beat waits for a tag waits for it even when
+  their lines do not overlap, and while a write that will be rejected waits, every later
+  read is held on AR.
 - Planted fault M36 is waived with its reason in `dv/mutants/waived.txt`. M27 is killed by
-  the memory arbiter's unit testbench only. The top-level test `mig_rotation` never had a
-  burst meet a read of another migration source while it waited, so the rotation rule is
-  not under stress at the top level.
-- `err_storm_ids` checks every logged ID against the model, but nothing shows that its
-  storm makes an error record wait in the backlog while its tag is reused, which is the
-  case the test was written for.
-- While the last W beat of a write waits in the W hold register for a tag, a buffer block
-  or intake room, every read taken on AR waits as well, not only reads of the same page.
-  Its cost under mixed traffic was not measured.
-- Setup at 320 MHz misses by 45.9 ps before placement (13 endpoints, 153 ps in total), on a
-  path of the decompressor from one context's run queue read position through the window
-  planner to the other context's run queue count. The same planner logic had +131.3 ps in
-  the previous run, whose worst path ended at the read position, and holding the run queue
-  heads in flops gave -46.3 ps. The path has not been cut in the RTL yet.
-- Timing has been checked only before placement. The hold check, the fast corner and the
-  layout (`make pnr`) have not been run. The synthesized netlist has not run a top-level
-  test.
-- The block is far past the 40,000 cells at which layout goes unit by unit. The hazard
-  table's compared fields, the valid, dirty and pin bits of every metadata cache entry, the
-  decompressor's run queues and the policy unit's candidate table stay in flops, for the
-  reasons given in `doc/microarchitecture.rst`.
+  the memory arbiter's unit testbench only. `mig_rotation` now makes a compressor burst
+  wait while another migration source is granted, but no promotion fetch is seen waiting.
+- The fix of the `STAT_HI` latch (design review P14) has no test, because a carry out of
+  the low word needs 2^32 events.
+- When several writes wait on one refused zero-page fill, statistics counter 14 rises once.
+  `stress_mixed` checks the counter exactly only where refused writes are serialized or
+  absent.
+- The metadata cache's wait bound for a miss to a set held by migrations (1,024 cycles
+  after an unpin) is checked by a simulation assertion, not proved.
+- Tests that preload cold pages place them in extents that the allocator still counts as
+  free, so a later allocation could hand out an extent in use. The allocator does not check
+  that a freed pointer was allocated.
 - The bounded proofs reach 16 cycles for the allocator and 9 for per-ID order, and an
-  unbounded allocator proof did not close in 23 minutes.
-- The metadata cache has no proof of forward progress when three ways of a set are pinned
-  and misses to that set keep evicting fresh fills. The random tests always progressed.
-- The specification does not define an APB access whose `PADDR` bits 1:0 are not zero,
-  and no test makes one.
+  unbounded allocator proof did not close in 23 minutes. The proofs have a wall-clock
+  limit of 30 minutes, so a heavily loaded machine can fail `make formal`.
 - In the fatal state, up to three R beats and one B already queued at the host port are
   sent as they were, and requests already past the pipeline get SLVERR without an error
   record of their own.
-- `stress_mixed` prints statistics counter 14 (allocation refusals) but does not check it
-  against the model.
