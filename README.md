@@ -197,6 +197,12 @@ the table only when their line is gone, and rows whose line moved follow it.
   read that waits for a block holds AR, so hot reads wait behind it (design review P17).
   Reserving a cold read's buffer space when its decode job is admitted would remove this
   and has not been built. The second phase passes.
+- `meta_pinned_set` seeds 18, 22, 23 and 25 and `demote_evict_pressure` seed 25 fail and are
+  listed in `dv/tests/known_issues.txt`. The metadata cache's progress assertion fires: a
+  miss to a set is refused 1,025 to 1,061 cycles after a migration of that set unpinned,
+  against the 1,024 cycles of the specification. The miss then proceeds, so no hang was
+  seen, but whether the bound or the cache is wrong has not been traced. These seeds were
+  found by the seed sweep after the last full CI run.
 - The decompressor's steady rate misses 16 bytes per cycle on three kinds of block: 13.76
   on bare 4-byte matches, 15.10 on text and 15.72 on pointer tables. Three matches of one
   window often need the same history bank, and two read ports cannot serve them. Counting
@@ -218,9 +224,10 @@ the table only when their line is gone, and rows whose line moved follow it.
 - The gate-level test of `make gl` with host traffic has passed only on the RTL in
   Verilator. It has not run on a synthesized netlist. It sends one burst at a time, with no
   backpressure or memory errors.
-- The seed sweep of the 66 cold, migration, demotion, reset and stress tests reached seeds
-  1 to 16 (and 17 for the cap and cold tests), outside CI. It found no failure but the
-  known one above. Seeds 17 to 50 were not run.
+- The seed sweep of the cold, migration, demotion, reset and stress tests, outside CI, ran
+  seeds 1 to 16 of 66 tests on the tree at the start of this landing's work, and seeds 17
+  to @SWEEPTO@ of 70 tests (without `parked_migration_throughput`) on this tree. Its only
+  new failures are the four seeds above. Later seeds were not run.
 - A host request that waits on a migration for more than 24,577 later requests still
   stops intake, because the 16-bit sequence number could not otherwise order it. The
   specified wait of a write behind a promotion can exceed that with many migrations and
