@@ -226,8 +226,8 @@ the table only when their line is gone, and rows whose line moved follow it.
   backpressure or memory errors.
 - The seed sweep of the cold, migration, demotion, reset and stress tests, outside CI, ran
   seeds 1 to 16 of 66 tests on the tree at the start of this landing's work, and seeds 17
-  to @SWEEPTO@ of 70 tests (without `parked_migration_throughput`) on this tree. Its only
-  new failures are the four seeds above. Later seeds were not run.
+  to 27 of 69 tests (without `parked_migration_throughput`) on this tree. Its only new
+  failures are the five seeds above. Seeds 28 to 50 were not run.
 - A host request that waits on a migration for more than 24,577 later requests still
   stops intake, because the 16-bit sequence number could not otherwise order it. The
   specified wait of a write behind a promotion can exceed that with many migrations and
