@@ -567,9 +567,10 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - Reset
    * - 0x000
      - ``ID``
-     - 31:0 identification, 0x42494301
+     - 3:0 ``MINOR`` and 7:4 ``MAJOR``, the release (1.0), 31:8 ``PART``, 0x424943
+       ("BIC" in ASCII)
      - RO
-     - 0x42494301
+     - 0x42494310
    * - 0x004
      - ``CTRL``
      - 0 ``ENABLE``

@@ -44,7 +44,17 @@
 #define BIC_ERR_REC_ADDR_LO    0x4u
 #define BIC_ERR_REC_ADDR_HI    0x8u
 
-#define BIC_ID_VALUE           0x42494301u
+/* ID, release MAJOR.MINOR */
+#define BIC_ID_MINOR_SHIFT     0
+#define BIC_ID_MINOR_MASK      (0xFu << 0)
+#define BIC_ID_MAJOR_SHIFT     4
+#define BIC_ID_MAJOR_MASK      (0xFu << 4)
+#define BIC_ID_PART_SHIFT      8
+#define BIC_ID_PART_MASK       (0xFFFFFFu << 8)
+#define BIC_ID_PART            0x424943u
+#define BIC_ID_MAJOR           1u
+#define BIC_ID_MINOR           0u
+#define BIC_ID_VALUE           0x42494310u
 
 /* CTRL */
 #define BIC_CTRL_ENABLE        (1u << 0)

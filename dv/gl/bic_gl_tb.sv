@@ -20,7 +20,7 @@ module bic_gl_tb;
   localparam int APB_TIMEOUT = 8;
   localparam int ERROR_LIMIT = 20;
   localparam logic [APB_ADDR_W-1:0] ID_ADDR = 12'h000;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4249_4301;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4249_4310;
 
   // traffic files written by bic_gl_gen from the reference model and liblz4
   localparam int DRAM_LINES = 16384;

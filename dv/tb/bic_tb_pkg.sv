@@ -54,7 +54,10 @@ package bic_tb_pkg;
   localparam bit [11:0] REG_IRQ_STATUS = 12'h340;
   localparam bit [11:0] REG_IRQ_ENABLE = 12'h344;
 
-  localparam bit [31:0] ID_VALUE = 32'h4249_4301;
+  localparam bit [23:0] ID_PART = 24'h42_4943;
+  localparam bit [3:0] ID_MAJOR = 4'd1;
+  localparam bit [3:0] ID_MINOR = 4'd0;
+  localparam bit [31:0] ID_VALUE = {ID_PART, ID_MAJOR, ID_MINOR};
   localparam int CMD_INIT = 0;
   localparam int CMD_FLUSH = 1;
   localparam int REFUSED_ENABLE = 2;

@@ -357,7 +357,14 @@ package bic_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h340;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h344;
 
-  localparam logic [31:0] BIC_ID_VALUE = 32'h4249_4301;
+  // ID register: "BIC" in ASCII, then the release as major and minor
+  typedef struct packed {
+    logic [23:0] part;
+    logic [3:0]  major;
+    logic [3:0]  minor;
+  } id_reg_t;
+
+  localparam id_reg_t BIC_ID_VALUE = '{part: 24'h42_4943, major: 4'd1, minor: 4'd0};
 
   typedef enum logic [2:0] {
     IRQ_ALLOC_FAIL = 3'd0,
