@@ -8,7 +8,8 @@ BUILD ?= build
 MACRO_MODELS := $(sort $(wildcard dv/macros/*.v))
 
 export TMPDIR := /tmp
-export FLOW_HOME ?= /opt/orfs/flow
+# FLOW_HOME, the flow folder of OpenROAD-flow-scripts, comes from the environment
+export FLOW_HOME
 
 # Verilator's C++ goes through ccache, so a planted-fault copy, which differs from the test
 # build in one line, compiles only the files that line reaches
@@ -21,7 +22,7 @@ endif
 SYN_DIR := $(abspath $(BUILD)/syn)
 FLOW_ARGS := -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_DIR)
 
-.PHONY: all lint lint-verilator lint-slang test elab size mutants coverage model formal formal-sim synth synth-timing gl pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab size mutants coverage model formal formal-sim synth synth-timing flow-home gl pnr clean
 
 all: lint test elab mutants coverage formal
 
@@ -96,12 +97,12 @@ model:
 	bash dv/protocol/run.sh
 
 # synthesis at full size, then setup paths at the slow corner before placement
-synth:
+synth: flow-home
 	mkdir -p $(SYN_DIR)
 	$(MAKE) $(FLOW_ARGS) synth
 	$(MAKE) synth-timing
 
-synth-timing:
+synth-timing: flow-home
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(abspath scripts/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 
 # the synthesized netlist from unknown state through reset, then host traffic checked
@@ -113,7 +114,7 @@ GL_DIR := $(BUILD)/gl
 GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
   dv/tests/cases/corpus_gen.c
 
-gl:
+gl: flow-home
 	@if [ ! -f $(GL_NETLIST) ]; then echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; fi
 	mkdir -p $(GL_DIR)/files
 	$(CC) -O2 -std=gnu11 -Wall -Wextra -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
@@ -128,12 +129,12 @@ gl:
 # Layout goes unit by unit, because the block is far past the 40,000 cells at which the
 # stock flow takes a block whole. The host port, metadata cache, allocator, policy unit and
 # both LZ4 units are each past 40,000 cells and need reduced parameters or their own
-# sub-units, which the design does not offer yet, so they are not in the default list.
+# sub-units, which the design does not offer, so they are not in the default list.
 PNR_UNITS ?= bic_csr bic_mig_copy bic_migrate bic_mem_port
 PNR_DIR := $(abspath $(BUILD)/pnr)
 
 # every unit is laid out even when one fails, then the report fails on any miss
-pnr:
+pnr: flow-home
 	status=0; \
 	for unit in $(PNR_UNITS); do \
 	  args="-C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR)/$$unit DESIGN_NAME=$$unit"; \
@@ -141,6 +142,10 @@ pnr:
 	  $(MAKE) $$args run RUN_SCRIPT=$(abspath scripts/pnr_corners.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
 	done; \
 	bash scripts/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) && exit $$status
+
+flow-home:
+	@if [ ! -d "$(FLOW_HOME)/platforms/asap7" ]; then \
+	  echo "FLOW_HOME does not name the flow folder of OpenROAD-flow-scripts"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
