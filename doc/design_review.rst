@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and were given
 only the requirements and the plan. A second review of the plan followed. Each finding
 below is a concrete case that broke the plan or, in the last table, the design, with its
-severity, the fix now in the design and the tests or runs that reach the case. These are
+severity, the fix in the design and the tests or runs that reach the case. These are
 top-level tests of the test list, tests of a unit's own testbench, or make targets.
 
 Ordinary operation
@@ -316,7 +316,8 @@ Ports and structure
        lands.
      - corruption
      - None needed. A write-back slot that waits is busy, so the block is not idle and
-       INIT is refused until the last write-back has its B. The notes now say so.
+       INIT is refused until the last write-back has its B, as the microarchitecture
+       document states (Metadata cache).
      - top: ``init_wb_pending`` (INIT written until taken while delayed metadata
        write-backs are outstanding); metadata cache unit: the random tests check that one
        page never has two write-backs in flight
@@ -409,8 +410,8 @@ Ports and structure
        want of a block, and hot traffic reached 34% of port bandwidth without any migration
        and 29 to 32% with a write parked on a policy promotion.
      - target missed
-     - None yet. Reserving a cold read's buffer space when its decode job is admitted,
-       not at acceptance, would leave the buffer to hot reads while cold reads wait.
+     - None. A cold read holds its read buffer space from acceptance to the end of its
+       decode, so the case remains and is a listed known issue.
      - top: ``parked_migration_throughput`` (first phase, fails)
    * - P18
      - The window planner filled the window run after run, each run waiting for the fill,
@@ -423,4 +424,4 @@ Ports and structure
        the matches over the two ports by trying the eight assignments in a fixed order, and chooses
        the context a cycle ahead.
      - decompressor unit: every test, with the plan's bank assertion; ``make synth`` has
-       not been run again on the rebuilt planner
+       not been run on this planner

@@ -144,7 +144,7 @@ rejection takes effect at acceptance, in acceptance order.
      - DECERR
      - ``RANGE``
 
-Every rejection is counted and logged with the request address and ID (see Error log).
+Every rejection is counted and logged with the request address and ID (see Registers).
 
 Acceptance and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -632,19 +632,19 @@ holds only 1,024 bits, and every other array on a macro is over 4,096 bits.
      - ``fakeregfile_32x46``
      - 12
 
-The decompressor's two 1 KB history contexts were in flops, once for each of its two read
-ports, as 32 banks of 1,024 bits (179,104 cells and 33,024 flops in the previous run of
-``make synth SYNTH_HIERARCHICAL=1``, where the decompressor had 352,071 cells, 45,552 flops
-and 20 macros). They are now in 32 ``fakeregfile_32x46`` macros (see the LZ4 decompressor
-section), which took the decompressor to 170,935 cells and 12,592 flops and the block
-from 1,021,073 cells to 795,635. The worst path of the block starts at the read position
-of one context's run queue, runs through the window planner and ends at the entry count
-of the other context's run queue, and misses by 45.9 ps. The worst path of the previous
-run had +131.3 ps and ran from the read pointer of a context's block information queue to
-the read position of its run queue. The window planner has since been rebuilt so that no run
-waits for the one before it and the context is chosen a cycle ahead (see the LZ4
-decompressor section). The synthesis of the whole block has not been run again since.
-Before the change Yosys generic synthesis of the decompressor alone (``read_slang`` of
+The decompressor holds its two 1 KB history contexts in 32 ``fakeregfile_32x46`` macros
+(see the LZ4 decompressor section). Held in flops, once for each of its two read ports, as
+32 banks of 1,024 bits, they took 179,104 cells and 33,024 flops in a run of ``make synth
+SYNTH_HIERARCHICAL=1`` in which the decompressor had 352,071 cells, 45,552 flops and 20
+macros, and the worst path of the block had +131.3 ps from the read pointer of a context's
+block information queue to the read position of its run queue. With the macros the
+decompressor had 170,935 cells and 12,592 flops and the block 795,635 cells instead of
+1,021,073. The worst path of that run starts at the read position of one context's run
+queue, runs through the window planner and ends at the entry count of the other context's
+run queue, and misses by 45.9 ps. The window planner of this tree, in which no run waits
+for the one before it and the context is chosen a cycle ahead (see the LZ4 decompressor
+section), has not been through ``make synth``. Yosys generic synthesis of the
+decompressor alone, run before the planner took its present form (``read_slang`` of
 ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black boxes, then ``proc``,
 ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
 Yosys merges the two port copies of the flop history, because both are written alike, so
@@ -815,7 +815,7 @@ The changes are listed below with the gates each one removed.
    * - The replay pick carries the sequence number of its entry (14 flops) instead of
        reading it at the picked tag.
      - 1,750
-   * - A load no longer clears the error fields, which only a park makes readable.
+   * - A load leaves the error fields as they are, because only a park makes them readable.
      - 1,792
 
 The metadata cache holds the valid, dirty, pin and host-pin bits of all 2,048 entries in

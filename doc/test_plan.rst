@@ -892,8 +892,8 @@ The block is then configured and initialized, and the host sends one burst at a 
 The memory model answers reads in order 26 cycles after AR, applies writes with their
 strobes and checks burst type, size and WLAST. Every response ID, RESP and RLAST and
 every compared byte must match the files. The same testbench passes on the RTL in
-Verilator 5.052 in 1,551 cycles, 1,288 of them in the traffic phase. It has not yet run on
-the netlist of this tree in Icarus.
+Verilator 5.052 in 1,551 cycles, 1,288 of them in the traffic phase. It has not been run
+on the netlist of this tree in Icarus.
 
 Coverage
 --------
@@ -959,7 +959,7 @@ test list, with every test that is not a listed known issue passing.
      - 95.7% (1,830 of 1,913)
      - 97.2% (2,467 of 2,538)
 
-The points missed in ``rtl/migrate`` and ``rtl/lz4dec`` have not yet been sorted by cause.
+The points missed in ``rtl/migrate`` and ``rtl/lz4dec`` are not sorted by cause.
 The unit testbenches are not counted.
 
 Cover points

@@ -643,7 +643,7 @@
   // hot write latency with writes queued
 
   // Groups of writes to hot lines, back to back, each group after the port has drained. The added latency of every
-  // write from acceptance to B is the hot-hit figure of the requirements. Single-beat and burst groups are kept
+  // write from acceptance to B is printed against the hot-hit target. Single-beat and burst groups are kept
   // apart, and the first memory W beat of every single-beat write is timed from its acceptance.
   task automatic write_queue_latency();
     longint worst[2] = '{0, 0};
