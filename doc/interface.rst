@@ -419,16 +419,18 @@ scanner reads its line. The visits stop while every cycle brings a request, so u
 host load a dirty entry may stay unseen. Two writes of one entry are never in flight at
 once.
 
-Policy promotions are started while ``CTRL.ENABLE`` is set, the block is not in the fatal
-state, the cap is not zero and more frames are free than both ``FRAME_RESERVE`` and
-``FRAME_LOW_WM``. The frame request of a policy promotion is refused when the free frames
-are at or below the higher of the two, which happens when other allocations have taken
-frames since it was started. A demotion first takes a 3 KB extent, and that request is
-refused only when no 3 KB extent is free. Once the page is compressed, the demotion asks for
-an extent of the class that fits, and when that class has none free the page is stored in
-the 3 KB extent it already holds. A refused policy migration ends without an error record and
-leaves the page as it was. No other allocation request is refused. A request to a pool whose
-free items are all in its DRAM stack waits for a refill and is not refused.
+A cold page becomes a candidate for a policy promotion when an access leaves its ``HOT``
+at or above ``THRESH.PROMOTE``. Policy promotions are started while ``CTRL.ENABLE`` is
+set, the block is not in the fatal state, the cap is not zero and more frames are free
+than both ``FRAME_RESERVE`` and ``FRAME_LOW_WM``. The frame request of a policy promotion
+is refused when the free frames are at or below the higher of the two, which happens when
+other allocations have taken frames since it was started. A demotion first takes a 3 KB
+extent, and that request is refused only when no 3 KB extent is free. Once the page is
+compressed, the demotion asks for an extent of the class that fits, and when that class
+has none free the page is stored in the 3 KB extent it already holds. A refused policy
+migration ends without an error record and leaves the page as it was. No other allocation
+request is refused. A request to a pool whose free items are all in its DRAM stack waits
+for a refill and is not refused.
 
 Memory traffic of policy migrations (migration class) is limited by the bandwidth cap.
 Every ``CAP_INTERVAL`` cycles the block adds ``CAP.BEATS`` tokens, at most 128 at a time,
@@ -471,8 +473,10 @@ Software programs the layout, sets ``CMD.INIT`` and waits until ``STATUS.INIT_BU
 clear. INIT is accepted only while ``CTRL.ENABLE`` is clear and ``STATUS.IDLE`` is set.
 It checks the layout, writes zeros over the whole metadata region through the memory port,
 empties every free stack, sets every pool's bump index to zero, invalidates the metadata
-cache and clears the fatal state. INIT fails, sets ``STATUS.INIT_CFG_ERR`` (or ``STATUS.INIT_MEM_ERR`` for a memory
-error) and leaves ``STATUS.INITIALIZED`` clear when any of these holds:
+cache and clears the fatal state. An accepted INIT first clears ``STATUS.INITIALIZED``,
+``STATUS.INIT_CFG_ERR`` and ``STATUS.INIT_MEM_ERR``. INIT fails, sets
+``STATUS.INIT_CFG_ERR`` (or ``STATUS.INIT_MEM_ERR`` for a memory error) and leaves
+``STATUS.INITIALIZED`` clear when any of these holds:
 
 * ``HOST_PAGES`` is below 256 or above 2^26, or ``DRAM_PAGES`` below 256 or above 2^24;
 * ``POOL_BASE(0)`` is not a multiple of 8, or ``POOL_COUNT(0)`` is below 16;
@@ -681,7 +685,8 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
      - 0
    * - 0x200 + 8n
      - ``STAT_LO(n)``
-     - 31:0 low word of statistics counter ``n``, a write of any value clears the counter
+     - 31:0 low word of statistics counter ``n``, a write of any value with at least one
+       strobe set clears the counter
      - RW
      - 0
    * - 0x204 + 8n
