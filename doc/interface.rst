@@ -548,8 +548,10 @@ Registers
 Every register is 32 bits wide. Fields not listed read as zero and ignore writes.
 ``PSTRB`` is honoured per byte. The layout registers (``HOST_PAGES``, ``DRAM_PAGES``,
 ``META_BASE``, ``POOL_BASE``, ``POOL_COUNT`` and ``STACK_BASE``) take writes only while
-``CTRL.ENABLE`` is clear and no command is busy, and ignore them otherwise. A write to a
-read-only register is ignored without an error. The run-time registers (``FRAME_RESERVE``,
+``CTRL.ENABLE`` is clear and no command is busy, and ignore them otherwise. Software must
+run INIT after it writes a layout register and before it sets ``CTRL.ENABLE``, because
+INIT checks and clears only the layout it finds. The block does not enforce this. A write
+to a read-only register is ignored without an error. The run-time registers (``FRAME_RESERVE``,
 the watermarks, ``EPOCH_LEN``, ``THRESH``, ``CAP`` and ``CAP_INTERVAL``) can be written at
 any time. A new value applies to decisions made after the write's access phase, and the
 cycle from which each unit uses it is free. A migration already started is not judged again
@@ -850,7 +852,8 @@ Statistics counters
 
 Each counter is 48 bits and wraps. A read of ``STAT_LO(n)`` latches the high bits of counter
 ``n``, and ``STAT_HI(n)`` returns the latched bits as long as no other ``STAT_LO`` register
-has been read or written since. Otherwise it returns the current high bits of the counter.
+has been read and no counter has been cleared since. Otherwise it returns the current high
+bits of the counter.
 Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit value.
 
 .. list-table::
