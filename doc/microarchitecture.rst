@@ -498,8 +498,9 @@ instance name it carries, below ``bic_top`` or below ``bic_tier``. The combinati
 of the host port, decompressor, compressor and copy unit wrappers are flattened into
 ``bic_top`` and lose their names, so the top-level row holds them along with the glue of
 ``bic_top``. ``make size`` gives a similar split in generic gates, without technology
-mapping. The run was made on the tree of this design before the W hold register of the
-host port was added. The block's area is 138,036 um2.
+mapping. The figures are from a run on the design before the metadata cache's set reservation
+and the read buffer change of the cold read path. The block's area is 139,427 um2, and no
+path has less than 300 ps of setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -512,76 +513,76 @@ host port was added. The block's area is 138,036 um2.
      - Setup slack (ps)
    * - host port
      - ``bic_host_port``
-     - 178,941
-     - 25,890
+     - 186,899
+     - 26,764
      - 30
-     - 946.4
+     - 858.8
    * - metadata cache
      - ``bic_meta_cache``
-     - 107,433
-     - 15,494
+     - 107,577
+     - 15,498
      - 28
-     - 1,656.7
+     - 1,600.8
    * - space allocator
      - ``bic_alloc``
-     - 65,323
+     - 64,483
      - 7,071
      - 0
-     - 1,479.9
+     - 1,463.5
    * - memory port
      - ``bic_mem_port``
-     - 40,532
+     - 41,834
      - 6,342
      - 0
-     - 1,142.8
+     - 1,083.3
    * - register block
      - ``bic_csr``
-     - 22,324
-     - 2,704
+     - 22,499
+     - 2,719
      - 0
-     - 1,105.6
+     - 973.3
    * - migration engine
      - ``bic_migrate``
-     - 28,163
+     - 28,432
      - 2,171
      - 0
-     - 872.9
+     - 743.5
    * - copy unit
      - ``bic_mig_copy``
-     - 2,220
+     - 2,192
      - 454
      - 12
-     - 1,584.6
+     - 1,534.4
    * - policy unit
      - ``bic_policy``
-     - 82,069
+     - 82,418
      - 11,506
      - 0
-     - 1,650.2
+     - 1,596.0
    * - LZ4 decompressor
      - ``bic_lz4_dec``
-     - 170,935
-     - 12,592
+     - 174,444
+     - 12,767
      - 52
-     - -45.9
+     - 673.1
    * - LZ4 compressor
      - ``bic_lz4_enc``
-     - 95,869
+     - 94,959
      - 6,010
      - 52
-     - 1,706.0
+     - 1,682.1
    * - top-level logic
      - ``bic_top``
-     - 1,826
+     - 1,848
      - 0
      - 0
-     - 1,485.0
+     - 2,180.5
    * - whole block
      - ``bic_top``
-     - 795,635
-     - 90,234
+     - 807,585
+     - 91,302
      - 174
-     - -45.9
+     - 673.1
 
 The block uses 174 macros. The decompressor's history banks are on macros although each
 holds only 1,024 bits, and every other array on a macro is over 4,096 bits.
@@ -638,15 +639,11 @@ The decompressor holds its two 1 KB history contexts in 32 ``fakeregfile_32x46``
 SYNTH_HIERARCHICAL=1`` in which the decompressor had 352,071 cells, 45,552 flops and 20
 macros, and the worst path of the block had +131.3 ps from the read pointer of a context's
 block information queue to the read position of its run queue. With the macros the
-decompressor had 170,935 cells and 12,592 flops and the block 795,635 cells instead of
-1,021,073. The worst path of that run starts at the read position of one context's run
-queue, runs through the window planner and ends at the entry count of the other context's
-run queue, and misses by 45.9 ps. The window planner of this tree, in which no run waits
-for the one before it and the context is chosen a cycle ahead (see the LZ4 decompressor
-section), has not been through ``make synth``. Yosys generic synthesis of the
-decompressor alone, run before the planner took its present form (``read_slang`` of
-``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as black boxes, then ``proc``,
-``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
+decompressor has 174,444 cells and 12,767 flops and the block 807,585 cells, and the worst
+path of the decompressor, from the parse position of a context's parser to an entry of its
+run queue, has +673.1 ps (see Size by unit). Yosys generic synthesis of the decompressor
+alone (``read_slang`` of ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as
+black boxes, then ``proc``, ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
 Yosys merges the two port copies of the flop history, because both are written alike, so
 the flop bits fall by about 16,000 here rather than 33,000.
 
