@@ -404,6 +404,16 @@ the image check has decoded the extent with liblz4 to the page's data.
        extent written, and counter 11 by the pages that left the hot tier. A promotion of one
        of them adds the beats of its four blocks and 64 lines.
      - 
+   * - ``stat_hi_carry`` (two seeds)
+     - Counter 0 is preset by the testbench to 1 to 24 counts short of a carry out of its
+       low word (and, in one trial of eight, of its 48-bit wrap), through its register in the
+       register block, the only internal name the testbench uses. 40 zero-page reads then
+       stream while ``STAT_LO`` and ``STAT_HI`` are read in ten pairs, 240 trials. Every pair
+       must lie between the preset and the preset plus the reads accepted, never below the
+       pair before, and the counter must end at the preset plus 40. The test fails unless
+       the carry fell in the setup phase and in the access phase of a ``STAT_LO`` read in
+       some trials (41 to 63 and 37 to 53 of 240 on seeds 1 to 5).
+     - 
 
 Each register field, interrupt and error cause and statistics counter of the specification
 is checked by the tests below.
@@ -506,7 +516,7 @@ is checked by the tests below.
      - ``err_burst``, ``err_log``, ``fatal_spill``, ``fatal_refill``
 
 The high bits of a statistics counter, their latch in ``STAT_HI`` and the 48-bit wrap are
-never reached in simulation, so ``STAT_HI`` is only seen as zero. The cycle in which an
+reached only by the preset of ``stat_hi_carry``. The cycle in which an
 error is logged cannot be seen at the ports, so ``err_clear_stream`` checks that a clear
 keeps every error whole but cannot tell a kept error of the clear's own cycle from one
 logged the cycle before.

@@ -99,6 +99,17 @@ module bic_tb_top;
     end
   always @(negedge clk) if (env != null) env.drive();
 
+  // statistics counter preset and carry watch of stat_hi_carry
+  initial bic_test::stat_width = $bits(dut.u_csr.u_log.stat_r[0]);
+  always @(posedge clk) bic_test::stat_phase(apb_if.psel, apb_if.penable, apb_if.pwrite, apb_if.paddr);
+  always @(negedge clk) begin
+    bic_test::stat_sample(dut.u_csr.u_log.stat_r[bic_test::stat_preset_index]);
+    if (bic_test::stat_preset_pending) begin
+      dut.u_csr.u_log.stat_r[bic_test::stat_preset_index] = bic_test::stat_preset_value;
+      bic_test::stat_preset_pending = 0;
+    end
+  end
+
   initial begin
     string name;
     int unsigned seed;

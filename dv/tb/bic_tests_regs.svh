@@ -17,6 +17,7 @@
       "stats_codec_read": stats_codec_read();
       "stats_codec_demote": stats_codec_demote();
       "regs_unaligned": regs_unaligned();
+      "stat_hi_carry": stat_hi_carry();
       default: found = 0;
     endcase
   endtask
@@ -848,4 +849,124 @@
     expect_codec(lines_in, lines_out, beats, 64, "promotion of a demoted page");
     read_every_line(demote_pages);
     ownership_check("end of test");
+  endtask
+
+  // statistics counter preset and carry watch, driven by the testbench top through the counter array of the
+  // register block, the one internal name the testbench uses
+  static bit stat_preset_pending;
+  static int unsigned stat_preset_index;
+  static bit [47:0] stat_preset_value;
+  static int unsigned stat_width;
+  static bit stat_watch_on;
+  static bit stat_setup_flag;
+  static bit stat_access_flag;
+  static bit [47:0] stat_held;
+  static int unsigned carry_at_setup;
+  static int unsigned carry_at_access;
+
+  // posedge: a read of STAT_LO of the watched counter in its setup or access phase
+  static function void stat_phase(bit psel, bit penable, bit pwrite, bit [11:0] paddr);
+    bit watched = psel && !pwrite && paddr == REG_STAT_LO + 12'(8 * stat_preset_index);
+    stat_setup_flag = watched && !penable;
+    stat_access_flag = watched && penable;
+  endfunction
+
+  // negedge: the counter as it stands in this cycle, so a change of its high bits is a carry at the last edge
+  static function void stat_sample(bit [47:0] value);
+    if (stat_watch_on && value[47:32] != stat_held[47:32]) begin
+      if (stat_setup_flag) carry_at_setup++;
+      if (stat_access_flag) carry_at_access++;
+    end
+    stat_held = stat_preset_pending ? stat_preset_value : value;
+  endfunction
+
+  task automatic stat_preset(int n, bit [47:0] value);
+    longint unsigned seen;
+    stat_preset_index = n;
+    stat_preset_value = value;
+    stat_preset_pending = 1;
+    while (stat_preset_pending && !stop_requested) @(posedge env.host_vif.clk);
+    read_stat(n, seen);
+    if (48'(seen) != value) tb_error($sformatf("counter %0d reads %h after a preset to %h", n, seen, value));
+  endtask
+
+  task automatic stat_read_pair(int n, int unsigned gap, bit back_to_back, output bit [47:0] value);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit slverr;
+    apb.transfer(0, REG_STAT_LO + 12'(8 * n), 0, low, slverr, back_to_back);
+    if (slverr) tb_error($sformatf("STAT_LO(%0d) read with PSLVERR", n));
+    if (gap > 0) env.wait_cycles(gap);
+    apb.transfer(0, REG_STAT_HI + 12'(8 * n), 0, high, slverr, gap == 0);
+    if (slverr) tb_error($sformatf("STAT_HI(%0d) read with PSLVERR", n));
+    value = {high[15:0], low};
+  endtask
+
+  // Counter 0 (reads of a zero page) is preset a few counts short of a carry out of its low word, and zero-page
+  // reads stream one per cycle while STAT_LO and STAT_HI are read in pairs at random offsets, so the carry falls
+  // on every cycle of the pairs over the trials. Every pair must be a value the counter held, and the counter must
+  // end exactly one count per read above its preset.
+  task automatic stat_hi_carry();
+    localparam int unsigned TRIALS = 240;
+    localparam int unsigned STREAM = 40;
+    localparam int unsigned PAIRS = 10;
+    int unsigned pairs_checked = 0;
+    int unsigned wraps = 0;
+    bit [15:0] high;
+    bit [47:0] preset;
+    bit [47:0] offset;
+    bit [47:0] offset_seen;
+    bit [47:0] value;
+    int unsigned gap;
+    int unsigned accepted;
+    host_txn txn;
+    host_txn stream[$];
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    if (stat_width != 48) tb_error($sformatf("a statistics counter holds %0d bits, expected 48", stat_width));
+    stat_watch_on = 1;
+
+    // Variables are declared at task level, because Verilator can free a variable declared in a loop of a task
+    // twice once the task has waited.
+    for (int unsigned t = 0; t < TRIALS && !stop_requested; t++) begin
+      high = t % 8 == 7 ? 16'd0 : 16'($urandom_range(16'hffff, 1));
+      preset = {high, 32'd0} - 48'($urandom_range(24, 1));
+      offset_seen = 0;
+      stream.delete();
+
+      // presets counter 0 through its register, the block idle, so only the reads below move it
+      env.wait_host_idle();
+      env.wait_cycles(4);
+      stat_preset(STAT_READ_ZERO, preset);
+      for (int unsigned i = 0; i < STREAM; i++) begin
+        txn = make_read(line_addr(100 + (t + i) % 200, $urandom_range(63, 0)), 0, BURST_INCR, $urandom_range(15, 0));
+        stream.push_back(txn);
+        host.submit(txn);
+      end
+      env.wait_cycles($urandom_range(4, 0));
+      for (int unsigned k = 0; k < PAIRS && !stop_requested; k++) begin
+        gap = percent_roll() < 70 ? 0 : $urandom_range(2, 1);
+        stat_read_pair(STAT_READ_ZERO, gap, k > 0 && percent_roll() < 60, value);
+        accepted = 0;
+        foreach (stream[i]) if (stream[i].accepted) accepted++;
+        offset = value - preset;
+        pairs_checked++;
+        if (offset > 48'(accepted) || offset < offset_seen)
+          tb_error($sformatf("trial %0d pair %0d: counter 0 read as %h, preset %h, %0d reads accepted, %0d counted before",
+                             t, k, value, preset, accepted, offset_seen));
+        offset_seen = offset;
+      end
+      foreach (stream[i]) wait_txn(stream[i]);
+      stat_read_pair(STAT_READ_ZERO, 0, 0, value);
+      if (value != preset + 48'(STREAM))
+        tb_error($sformatf("trial %0d: counter 0 is %h after %0d reads from a preset of %h", t, value, STREAM, preset));
+      if (value < preset) wraps++;
+    end
+    stat_watch_on = 0;
+    tb_note($sformatf("%0d pairs read, carries in the STAT_LO setup phase %0d, in its access phase %0d, %0d trials across the 48-bit wrap",
+                      pairs_checked, carry_at_setup, carry_at_access, wraps));
+    if (carry_at_setup == 0) tb_error("no carry out of the low word came in the setup phase of a STAT_LO read");
+    if (carry_at_access == 0) tb_error("no carry out of the low word came in the access phase of a STAT_LO read");
+    env.flush_and_check();
   endtask
