@@ -299,6 +299,51 @@ Review findings and targets
        before to three after it. The write is OKAY, no demotion commits, and after FLUSH
        the page is hot with ``MIG`` 0.
      - P7
+   * - ``reject_pair_same_cycle``
+     - 160 pairs of a rejected write and a rejected read (one out of range, the other an
+       unsupported size or a FIXED burst, addresses with their low bits set), the read handed
+       to the port 0 to 3 cycles after the write. The first record is the write's and the last
+       the read's when both are accepted in one cycle, and otherwise they follow acceptance
+       order. ``ERR_COUNT`` is 2 after each pair and counter 21 counts every request. At least
+       one pair in eight must be accepted in one cycle (40 of 160 on seeds 1 to 5).
+     - 
+   * - ``cmd_after_rejected``
+     - With ENABLE clear and ``STATUS.IDLE`` read as set, a read or write is rejected and its
+       response held, and FLUSH (INIT in the last of eight rounds) is then written: refused,
+       ``IDLE`` clear, the rejection logged first and ``CMD_REFUSED`` last, ``CMD_DONE`` clear.
+       Once the response is taken the same command is accepted.
+     - 
+   * - ``fill_race_exhaust``
+     - Twelve rounds with one to four frames above a reserve of 4 and one, three or five
+       more new zero pages written at once. The writes bypass the model because the
+       specification leaves free which of them is refused. Exactly the frames above the reserve
+       are granted, counter 14 counts every refused fill, ``FREE_COUNT`` ends at the reserve
+       and ``ALLOC_FAIL`` is set. The granted writes are then given to the model, which checks
+       every line of the pages and the DRAM image. Every round must have a refused write
+       accepted before the B of a granted one.
+     - 
+   * - ``demote_read_phase``
+     - As ``demote_write_phase``, with a read of the page in place of the write, twelve
+       rounds. Every demotion commits and none is abandoned, a read accepted before the first
+       extent write counts as a hot read, a second read after the commit as a cold read, and
+       the page is cold after FLUSH. On seeds 1 to 5 the reads one cycle after the last
+       extent B were still served from the frame and those three or more cycles after it from
+       the extent.
+     - 
+   * - ``disable_mid_migration``
+     - ENABLE is cleared 0 to 40 cycles after the first extent write of the demotions of
+       eight text pages, held 800 cycles in memory, and again after the first frame write of a
+       policy promotion (threshold 0). ``STATUS.IDLE`` is clear right after, and once it is
+       set the migrations in flight have committed (six demotions, one promotion), none is
+       abandoned, and no counter moves in the next 20,000 cycles with the watermarks still
+       open.
+     - 
+   * - ``fatal_mid_fill``
+     - Three rounds in which a zero-page fill has its frame writes held 3,000 cycles in
+       memory when the eviction of a dirty entry gets a BRESP error. The write waiting on the
+       fill and a read of its line accepted after it must both get SLVERR, the block must
+       become idle, and INIT must leave the fatal state.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.
@@ -403,6 +448,14 @@ the image check has decoded the extent with liblz4 to the page's data.
        counter 15 grows by 64 per page compressed, counter 16 by the 64-byte lines of every
        extent written, and counter 11 by the pages that left the hot tier. A promotion of one
        of them adds the beats of its four blocks and 64 lines.
+     - 
+   * - ``stat_clear_increment``
+     - Zero-page reads stream one per cycle while ``STAT_LO(0)`` is written at random
+       times, twelve trials of 240 reads. Watched through the same counter register as
+       ``stat_hi_carry``, the counter must be zero in the cycle after every clear, including
+       the clears that land in a cycle in which it counts (at least ten required, about 350
+       of 440 on seeds 1 to 5). With the block idle a clear reads back as zero and two reads
+       then count two.
      - 
    * - ``stat_hi_carry`` (two seeds)
      - Counter 0 is preset by the testbench to 1 to 24 counts short of a carry out of its
@@ -1063,6 +1116,14 @@ not marked required are printed as reported.
    * - ``bic_meta_decide.refused_page_after_unpin``
      - no
      - a page whose miss was refused is looked up again after a migration of its set ends
+   * - ``meet_cg.meeting``
+     - no
+     - in the tests of the meeting cases, each meeting placed as intended: a rejected write
+       and read in one cycle, a command with a rejected request unanswered, a refused fill
+       beside a granted one in flight, a read during a demotion, ENABLE cleared during a
+       demotion and during a policy promotion, the fatal state during a fill, and a
+       statistics clear in a counting cycle. Each test also fails by itself when its meeting
+       did not occur often enough.
 
 The corner bins are sampled as follows.
 

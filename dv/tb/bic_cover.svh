@@ -413,3 +413,26 @@ class bic_cover;
     register_port();
   endfunction
 endclass
+
+// requests that meet on one page or on the block's state, in the tests of the meeting cases
+localparam int MEET_REJECT_PAIR = 0;
+localparam int MEET_COMMAND_REJECTED = 1;
+localparam int MEET_FILL_RACE = 2;
+localparam int MEET_READ_DEMOTION = 3;
+localparam int MEET_DISABLE_DEMOTION = 4;
+localparam int MEET_DISABLE_PROMOTION = 5;
+localparam int MEET_FATAL_FILL = 6;
+localparam int MEET_STAT_CLEAR = 7;
+
+covergroup meet_cg with function sample (int meeting);
+  meeting: coverpoint meeting {
+    bins rejected_write_and_read_in_one_cycle = {MEET_REJECT_PAIR};
+    bins command_with_rejected_request_open = {MEET_COMMAND_REJECTED};
+    bins fill_refused_beside_granted_fill = {MEET_FILL_RACE};
+    bins read_during_demotion = {MEET_READ_DEMOTION};
+    bins enable_cleared_mid_demotion = {MEET_DISABLE_DEMOTION};
+    bins enable_cleared_mid_promotion = {MEET_DISABLE_PROMOTION};
+    bins fatal_state_mid_fill = {MEET_FATAL_FILL};
+    bins counter_clear_with_increment = {MEET_STAT_CLEAR};
+  }
+endgroup

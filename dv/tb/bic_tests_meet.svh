@@ -6,6 +6,12 @@
       "parked_write_pair": parked_write_pair();
       "init_wb_pending": init_wb_pending();
       "demote_write_incompressible": demote_write_incompressible();
+      "reject_pair_same_cycle": reject_pair_same_cycle();
+      "cmd_after_rejected": cmd_after_rejected();
+      "fill_race_exhaust": fill_race_exhaust();
+      "demote_read_phase": demote_read_phase();
+      "disable_mid_migration": disable_mid_migration();
+      "fatal_mid_fill": fatal_mid_fill();
       default: found = 0;
     endcase
   endtask
@@ -244,4 +250,496 @@
                       round));
     read_every_line(demote_pages);
     ownership_check("end of test");
+  endtask
+
+  meet_cg meet_cover = new();
+
+  // A rejected write and a rejected read accepted in one cycle are logged write first, so the first record is the
+  // write's and the last the read's. Pairs accepted in different cycles are logged in acceptance order. Causes and
+  // addresses differ between the two, and the addresses keep their low bits, which a record made at acceptance keeps.
+  task automatic reject_pair_same_cycle();
+    localparam int unsigned TRIALS = 160;
+    int unsigned together = 0;
+    longint unsigned rejected[2];
+    host_txn write;
+    host_txn read;
+    host_txn earlier;
+    host_txn later;
+    int write_cause;
+    int read_cause;
+    string what;
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    read_stat(STAT_REJECTED, rejected[0]);
+    for (int t = 0; t < TRIALS && !stop_requested; t++) begin
+      apb.write(REG_ERR_CLEAR, 1);
+      write = make_write(line_addr(layout.host_pages + t, t % 64) | 38'(t % 61), 0, BURST_INCR, t % 8);
+      read = make_read(line_addr(1 + t % 64, 7 * t % 64) | 38'(t % 53), 0, BURST_INCR, 8 + t % 8);
+      if (t % 2) begin
+        write.addr = line_addr(1 + t % 64, t % 64) | 38'(t % 61);
+        write.size = 5;
+        read.addr = line_addr(layout.host_pages + 3 * t, 7 * t % 64) | 38'(t % 53);
+        write_cause = CAUSE_BURST;
+        read_cause = CAUSE_RANGE;
+      end else begin
+        read.burst = BURST_FIXED;
+        write_cause = CAUSE_RANGE;
+        read_cause = CAUSE_BURST;
+      end
+      host.submit(write);
+      env.wait_cycles(t / 2 % 4);
+      host.submit(read);
+      wait_txn(write);
+      wait_txn(read);
+      if (write.accept_cycle == read.accept_cycle) begin
+        together++;
+        meet_cover.sample(MEET_REJECT_PAIR);
+      end
+      earlier = write.accept_cycle <= read.accept_cycle ? write : read;
+      later = earlier == write ? read : write;
+      what = $sformatf("trial %0d, %s accepted at %0d and %s at %0d", t, write.describe(), write.accept_cycle,
+                       read.describe(), read.accept_cycle);
+      expect_record(0, earlier == write ? write_cause : read_cause, earlier.id, earlier.addr, {what, ", first record"});
+      expect_record(1, later == write ? write_cause : read_cause, later.id, later.addr, {what, ", last record"});
+      expect_error_count(2, 0, what);
+    end
+    read_stat(STAT_REJECTED, rejected[1]);
+    if (rejected[1] - rejected[0] != 2 * TRIALS)
+      tb_error($sformatf("counter 21 moved by %0d for %0d rejected requests", rejected[1] - rejected[0], 2 * TRIALS));
+    tb_note($sformatf("%0d of %0d rejected pairs accepted in one cycle", together, TRIALS));
+    if (together < TRIALS / 8)
+      tb_error($sformatf("only %0d of %0d rejected pairs were accepted in one cycle", together, TRIALS));
+    env.flush_and_check();
+  endtask
+
+  // With ENABLE clear, a request rejected after STATUS.IDLE was read as set keeps the block busy while its
+  // response is held, so INIT or FLUSH written then is refused, logged and changes nothing. Once the response is
+  // taken, the same command is accepted.
+  task automatic cmd_after_rejected();
+    host_txn txn;
+    bit [31:0] status;
+    bit completed;
+    int which;
+    layout.place(1024, 64);
+    env.start();
+    materialize(1, 8);
+    quiet_knobs();
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    for (int round = 0; round < 8 && !stop_requested; round++) begin
+      which = round == 7 ? CMD_INIT : CMD_FLUSH;
+      apb.write(REG_ERR_CLEAR, 1);
+      apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE);
+      apb.read(REG_STATUS, status);
+      if (!status[ST_IDLE]) tb_error($sformatf("round %0d: STATUS %h without IDLE before the request", round, status));
+      host.hold_responses = 1;
+      txn = round % 2 ? make_write(line_addr(1 + round, 3) | 38'(round), round % 4, BURST_INCR, 20 + round) :
+          make_read(line_addr(1 + round, 3) | 38'(round), round % 4, BURST_INCR, 20 + round);
+      host.submit(txn);
+      while (!txn.accepted && !stop_requested) @(posedge env.host_vif.clk);
+      env.wait_cycles(round % 3);
+      meet_cover.sample(MEET_COMMAND_REJECTED);
+
+      apb.write(REG_CMD, 32'(1) << which);
+      apb.read(REG_STATUS, status);
+      if (status[ST_INIT_BUSY] || status[ST_FLUSH_BUSY] || status[ST_IDLE])
+        tb_error($sformatf("round %0d: STATUS %h with a rejected request unanswered", round, status));
+      expect_record(0, CAUSE_DISABLED, txn.id, txn.addr, $sformatf("round %0d, first record", round));
+      expect_record(1, CAUSE_CMD_REFUSED, 32'(1) << which, 0, $sformatf("round %0d, last record", round), 0);
+      expect_error_count(2, 0, $sformatf("round %0d", round));
+      expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_DONE, 0, $sformatf("round %0d, CMD_DONE", round));
+      last_progress = cycle;
+      host.hold_responses = 0;
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, $sformatf("round %0d", round));
+
+      env.wait_status(ST_IDLE, 1);
+      if (which == CMD_INIT) env.start();
+      else begin
+        env.command(CMD_FLUSH, completed);
+        if (!completed) tb_error($sformatf("round %0d: FLUSH not accepted once the response was taken", round));
+      end
+    end
+    for (int page = 1; page < 9; page++) read_now(line_addr(page, 0), 63);
+    env.flush_and_check();
+  endtask
+
+  // Fills of several zero pages in flight together when fewer frames are above the reserve than there are writes.
+  // Which writes are refused is free, so the writes bypass the model and are judged by count: exactly the frames
+  // above the reserve are granted, each refusal counts once in counter 14, and the granted writes are then given to
+  // the model, which checks every read and the DRAM image.
+  task automatic fill_race_exhaust();
+    localparam int unsigned FRAMES = 24;
+    localparam int unsigned RESERVE = 4;
+    localparam int unsigned ROUNDS = 12;
+    host_txn race[$];
+    host_txn txn;
+    longint unsigned refused[2];
+    int unsigned above;
+    int unsigned writes;
+    int unsigned granted;
+    int unsigned met = 0;
+    bit round_met;
+    bit [31:0] free;
+    layout.place(1024, FRAMES);
+    layout.frame_reserve = RESERVE;
+    layout.hold_tiers();
+    env.start();
+    quiet_knobs();
+    for (int round = 0; round < ROUNDS && !stop_requested; round++) begin
+      above = 1 + round % 4;
+      writes = above + 1 + 2 * (round / 4);
+      if (round > 0) begin
+        env.set_enable(0);
+        env.wait_status(ST_IDLE, 1);
+        env.start();
+      end
+      materialize(1, FRAMES - RESERVE - above);
+      apb.read(REG_FREE_COUNT, free);
+      if (free != RESERVE + above) tb_error($sformatf("round %0d: %0d frames free before the race", round, free));
+      read_stat(STAT_ALLOC_REFUSED, refused[0]);
+      apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL);
+
+      race.delete();
+      for (int i = 0; i < writes; i++) begin
+        txn = make_write(line_addr(100 + 10 * round + i, $urandom_range(60, 0)), $urandom_range(3, 0), BURST_INCR, i,
+                         i % 2);
+        txn.force_error = 1;
+        txn.check_resp = 0;
+        race.push_back(txn);
+        host.submit(txn);
+      end
+      foreach (race[i]) wait_txn(race[i]);
+
+      granted = 0;
+      foreach (race[i]) begin
+        if (race[i].resp_seen.size() == 0) continue;
+        if (race[i].resp_seen[0] == RESP_OKAY) begin
+          granted++;
+          for (int b = 0; b <= race[i].len; b++)
+            bm_write_line(race[i].beat_addr(b), race[i].data[b], race[i].strobe[b]);
+          bm_sync_tier(longint'(race[i].addr >> 12), TIER_HOT);
+        end else if (race[i].resp_seen[0] != RESP_SLVERR) begin
+          tb_error($sformatf("round %0d: %s answered %0d", round, race[i].describe(), race[i].resp_seen[0]));
+        end
+      end
+      round_met = 0;
+      foreach (race[i])
+        foreach (race[j])
+          if (race[i].resp_seen.size() > 0 && race[j].resp_seen.size() > 0 && race[i].resp_seen[0] == RESP_SLVERR && race[j].resp_seen[0] == RESP_OKAY &&
+              race[i].accept_cycle < race[j].done_cycle)
+            round_met = 1;
+      if (round_met) begin
+        met++;
+        meet_cover.sample(MEET_FILL_RACE);
+      end
+      tb_note($sformatf("round %0d: %0d frames above the reserve, %0d writes, %0d granted", round, above, writes,
+                        granted));
+      if (granted != above)
+        tb_error($sformatf("round %0d: %0d of %0d fills granted with %0d frames above the reserve", round, granted,
+                           writes, above));
+      read_stat(STAT_ALLOC_REFUSED, refused[1]);
+      if (refused[1] - refused[0] != writes - granted)
+        tb_error($sformatf("round %0d: counter 14 moved by %0d for %0d refused fills", round, refused[1] - refused[0],
+                           writes - granted));
+      expect_reg(REG_FREE_COUNT, '1, RESERVE, $sformatf("round %0d, free frames", round));
+      expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL, 32'(1) << IRQ_ALLOC_FAIL,
+                 $sformatf("round %0d, ALLOC_FAIL", round));
+      foreach (race[i]) read_now(line_addr(longint'(race[i].addr >> 12), 0), 63);
+      env.flush_and_check();
+    end
+    tb_note($sformatf("%0d of %0d rounds had a refused write accepted before the B of a granted one", met, ROUNDS));
+    if (met < ROUNDS / 2)
+      tb_error($sformatf("only %0d of %0d rounds had a refusal while a granted fill was in flight", met, ROUNDS));
+  endtask
+
+  // One page at a time is demoted, as in demote_write_phase, and a read of it is placed in a chosen phase of the
+  // demotion. A read never abandons a demotion, so every round must commit one. A read accepted before the first
+  // extent write must be served from the frame (counter 1), and a read after the commit from the extent (counter 2).
+  // The read fetches a frame line as well, so the compressor's beats are not checked here, and the image check
+  // decodes the extent instead.
+  task automatic demote_read_phase();
+    int phases[$] = '{PHASE_FRAME_READ, PHASE_FRAME_READ, PHASE_COMPRESS, PHASE_COMPRESS, PHASE_EXTENT_WRITE,
+                      PHASE_EXTENT_WRITE, PHASE_DRAIN, PHASE_DRAIN, PHASE_DRAIN, PHASE_DRAIN, PHASE_DRAIN,
+                      PHASE_DRAIN};
+    int delays[$] = '{0, 24, 0, 60, 0, 12, -12, -5, -2, 0, 2, 6};
+    int counters[4] = '{STAT_READ_HOT, STAT_READ_COLD, STAT_DEMOTE, STAT_DEMOTE_ABORT};
+    longint unsigned page;
+    longint unsigned frame_addr;
+    longint unsigned start[4];
+    longint unsigned now[4];
+    longint due;
+    int unsigned during = 0;
+    int unsigned aimed = 0;
+    bit early;
+    string what;
+    host_txn txn;
+    demote_start(256, 32, 24);
+    foreach (phases[k]) begin
+      page = 20 + k;
+      what = phases[k] == PHASE_DRAIN ? $sformatf("read accepted %0d cycles from the last extent B", delays[k]) :
+          $sformatf("read %0d cycles into the %s", delays[k], PHASE_NAMES[phases[k]]);
+      write_corpus_page(page, k % 2 ? CORPUS_POINTER : CORPUS_TEXT, 1900 + k);
+      ownership_check({what, ", before demotion"});
+      frame_addr = longint'(dram_entry(page) >> 8 & 128'h7ff_ffff) * 512;
+      foreach (counters[i]) read_stat(counters[i], start[i]);
+      if (phases[k] == PHASE_DRAIN) begin
+        for (int c = 1; c < POOLS; c++)
+          mem.add_slow(longint'(layout.pool_base[c]) * 512, longint'(layout.pool_count[c]) * POOL_UNITS[c] * 512);
+        mem.slow_extra = 300;
+      end
+      phase_watch_on = 1;
+      fork
+        phase_watch(frame_addr);
+      join_none
+      demotion_on(1);
+      for (int waited = 0; phase_cycle[phases[k]] < 0 && waited < 80000 && !stop_requested; waited++) begin
+        if (phases[k] == PHASE_DRAIN && phase_cycle[PHASE_EXTENT_WRITE] >= 0) break;
+        @(posedge env.host_vif.clk);
+      end
+      if (phases[k] == PHASE_DRAIN ? phase_cycle[PHASE_EXTENT_WRITE] < 0 : phase_cycle[phases[k]] < 0) begin
+        tb_error($sformatf("%s: the demotion of page %0d never reached that phase", what, page));
+        phase_watch_on = 0;
+        mem.slow.delete();
+        demotion_off();
+        continue;
+      end
+
+      // the read is accepted about two cycles after it is submitted
+      if (phases[k] == PHASE_DRAIN) begin
+        env.wait_cycles(120);
+        due = extent_b_due();
+        while (cycle < due + delays[k] - 2 && !stop_requested) @(posedge env.host_vif.clk);
+      end else env.wait_cycles(delays[k]);
+      txn = make_read(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, k % 8);
+      host.submit(txn);
+      if (phases[k] != PHASE_DRAIN || delays[k] < 0) aimed++;
+      demotion_off();
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_OKAY, what);
+      for (int waited = 0; waited < 40000 && !stop_requested; waited += 500) begin
+        read_stat(STAT_DEMOTE, now[2]);
+        read_stat(STAT_DEMOTE_ABORT, now[3]);
+        if (now[2] + now[3] != start[2] + start[3]) break;
+        env.wait_cycles(500);
+      end
+      env.wait_cycles(2000);
+      phase_watch_on = 0;
+      mem.slow.delete();
+      early = txn.accept_cycle < phase_cycle[PHASE_EXTENT_WRITE] || phase_cycle[PHASE_EXTENT_WRITE] < 0;
+      if (txn.accept_cycle >= phase_cycle[PHASE_FRAME_READ] && (last_extent_b < 0 || txn.accept_cycle <= last_extent_b))
+      begin
+        during++;
+        meet_cover.sample(MEET_READ_DEMOTION);
+      end
+
+      // a second read once the demotion has committed
+      read_now(line_addr(page, $urandom_range(63, 0)), 0, BURST_INCR, k % 8);
+      foreach (counters[i]) read_stat(counters[i], now[i]);
+      tb_note($sformatf("%s: phase at %0d, read accepted at %0d, last extent B at %0d, %0d committed, %0d abandoned, %0d hot and %0d cold reads",
+                        what, phase_cycle[phases[k]], txn.accept_cycle, last_extent_b, now[2] - start[2],
+                        now[3] - start[3], now[0] - start[0], now[1] - start[1]));
+      if (now[2] - start[2] != 1 || now[3] != start[3])
+        tb_error($sformatf("%s: %0d demotions committed and %0d abandoned, expected one committed", what,
+                           now[2] - start[2], now[3] - start[3]));
+      if (now[0] - start[0] + now[1] - start[1] != 2 || now[1] == start[1] || (early && now[0] - start[0] != 1))
+        tb_error($sformatf("%s: %0d hot and %0d cold reads counted for a read during the demotion and one after it",
+                           what, now[0] - start[0], now[1] - start[1]));
+      ownership_check(what);
+      if (entry_tier(page) != TIER_COLD)
+        tb_error($sformatf("%s: page %0d has tier %0d after its demotion", what, page, entry_tier(page)));
+    end
+    tb_note($sformatf("%0d of %0d reads accepted between the first frame read and the last extent B, %0d aimed there",
+                      during, phases.size(), aimed));
+    if (during + 1 < aimed) tb_error($sformatf("only %0d of the %0d reads aimed at a demotion met it", during, aimed));
+    read_every_line(demote_pages);
+    ownership_check("end of test");
+  endtask
+
+  longint aw_seen_at;
+  bit aw_watching;
+
+  // the cycle of the first memory write to a range, while aw_watching is set
+  task automatic first_aw_watch(longint unsigned low, longint unsigned bytes);
+    aw_seen_at = -1;
+    while (aw_watching && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (aw_seen_at < 0 && mem.vif.awvalid && mem.vif.awready && longint'(mem.vif.awaddr) >= low &&
+          longint'(mem.vif.awaddr) < low + bytes)
+        aw_seen_at = cycle;
+    end
+  endtask
+
+  // ENABLE is cleared while a demotion has its extent writes held in memory, and later while a policy promotion has
+  // its frame writes held. Each must finish and commit: STATUS.IDLE stays clear until it has, nothing is abandoned,
+  // and no migration starts while ENABLE is clear although the watermarks and thresholds still call for them.
+  task automatic disable_mid_migration();
+    int counters[4] = '{STAT_DEMOTE, STAT_PROMOTE, STAT_DEMOTE_ABORT, STAT_MIG_ERROR};
+    longint unsigned start[4];
+    longint unsigned now[4];
+    longint unsigned settled[4];
+    longint unsigned extent_low;
+    longint unsigned extent_bytes;
+    longint unsigned cold_page;
+    longint unsigned watch_low;
+    longint unsigned watch_bytes;
+    bit found;
+    bit [31:0] status;
+    string what;
+    demote_start(256, 32, 24);
+    for (int i = 0; i < 8; i++) write_corpus_page(30 + i, CORPUS_TEXT, 1950 + i);
+    ownership_check("before demotion");
+    extent_low = longint'(layout.pool_base[1]) * 512;
+    extent_bytes = longint'(layout.pool_base[0]) * 512 - extent_low;
+
+    for (int phase = 0; phase < 2 && !stop_requested; phase++) begin
+      what = phase == 0 ? "demotion" : "policy promotion";
+      watch_low = phase == 0 ? extent_low : longint'(layout.pool_base[0]) * 512;
+      watch_bytes = phase == 0 ? extent_bytes : longint'(layout.pool_count[0]) * 4096;
+      foreach (counters[i]) read_stat(counters[i], start[i]);
+      mem.slow.delete();
+      mem.add_slow(watch_low, watch_bytes);
+      mem.slow_extra = 800;
+      aw_watching = 1;
+      fork
+        first_aw_watch(watch_low, watch_bytes);
+      join_none
+      env.wait_cycles(2);
+      if (phase == 0) demotion_on();
+      else begin
+        found = 0;
+        for (int i = 0; i < 8 && !found; i++)
+          if (entry_tier(30 + i) == TIER_COLD) begin
+            cold_page = 30 + i;
+            found = 1;
+          end
+        if (!found) begin
+          tb_error("no page went cold in the first phase");
+          aw_watching = 0;
+          break;
+        end
+        apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd0});
+        read_now(line_addr(cold_page, 5), 0, BURST_INCR, 3);
+      end
+      for (int waited = 0; aw_seen_at < 0 && waited < 100000 && !stop_requested; waited++)
+        @(posedge env.host_vif.clk);
+      if (aw_seen_at < 0) begin
+        tb_error($sformatf("no %s wrote within 100,000 cycles", what));
+        aw_watching = 0;
+        break;
+      end
+
+      // the writes are held 800 cycles, so a clear up to 40 cycles later still finds the migration in flight
+      env.wait_cycles($urandom_range(40, 0));
+      env.set_enable(0);
+      apb.read(REG_STATUS, status);
+      if (status[ST_IDLE]) tb_error($sformatf("STATUS.IDLE set with a %s in flight", what));
+      meet_cover.sample(phase == 0 ? MEET_DISABLE_DEMOTION : MEET_DISABLE_PROMOTION);
+      env.wait_status(ST_IDLE, 1);
+      foreach (counters[i]) read_stat(counters[i], now[i]);
+      env.wait_cycles(20000);
+      foreach (counters[i]) read_stat(counters[i], settled[i]);
+      tb_note($sformatf("%s written at %0d, ENABLE cleared at %0d: %0d demotions and %0d promotions committed by IDLE, %0d and %0d after 20,000 more cycles",
+                        what, aw_seen_at, env.enable_cycle, now[0] - start[0], now[1] - start[1],
+                        settled[0] - start[0], settled[1] - start[1]));
+      if (now[phase] == start[phase]) tb_error($sformatf("the %s in flight when ENABLE was cleared did not commit", what));
+      if (now[2] != start[2] || now[3] != start[3])
+        tb_error($sformatf("%0d demotions and %0d migrations abandoned after ENABLE was cleared", now[2] - start[2],
+                           now[3] - start[3]));
+      if (settled != now) tb_error($sformatf("migrations ran with ENABLE clear: %p, then %p", now, settled));
+      aw_watching = 0;
+
+      demotion_off();
+      apb.write(REG_THRESH, {18'd0, 6'd63, 2'd0, 6'd63});
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      env.set_enable(1);
+      ownership_check($sformatf("after the %s", what));
+      if (phase == 1 && entry_tier(cold_page) != TIER_HOT)
+        tb_error($sformatf("page %0d has tier %0d after its promotion", cold_page, entry_tier(cold_page)));
+    end
+    read_every_line(demote_pages);
+    ownership_check("end of test");
+  endtask
+
+  // A zero-page fill has its frame and its zero beats on the way to memory, answered 3,000 cycles late, when a
+  // write-back error enters the fatal state. The write waiting on the fill and a read queued behind it must get
+  // SLVERR without a hang, the block must become idle once the fill's writes are answered, and INIT must then
+  // leave the fatal state with the memory cleared.
+  task automatic fatal_mid_fill();
+    host_txn fill_write;
+    host_txn behind;
+    host_txn txn;
+    longint unsigned line;
+    longint when;
+    bit [31:0] status;
+    layout.place(4096, 64);
+    layout.hold_tiers();
+    env.start();
+    quiet_knobs();
+    materialize(1, 8);
+    for (int round = 0; round < 3 && !stop_requested; round++) begin
+      apb.write(REG_ERR_CLEAR, 1);
+      apb.write(REG_IRQ_STATUS, 32'h1f);
+      write_now(line_addr(70, round));
+      line = (longint'(layout.meta_base) * 512 + 70 * 16) & ~64'h3f;
+      mem.clear_failures();
+      mem.inject_write_error(line, 64);
+      mem.add_slow(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+      mem.slow_extra = 3000;
+
+      aw_watching = 1;
+      fork
+        first_aw_watch(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+      join_none
+      env.wait_cycles(2);
+      fill_write = make_write(line_addr(300 + round, 9), 0, BURST_INCR, 5, 1);
+      fill_write.allow_error = 1;
+      host.submit(fill_write);
+      while (!fill_write.accepted && !stop_requested) @(posedge env.host_vif.clk);
+      behind = make_read(line_addr(300 + round, 9), 0, BURST_INCR, 6);
+      behind.allow_error = 1;
+      host.submit(behind);
+      for (int waited = 0; aw_seen_at < 0 && waited < 2000 && !stop_requested; waited++) @(posedge env.host_vif.clk);
+      aw_watching = 0;
+      if (aw_seen_at < 0) tb_error($sformatf("round %0d: the fill wrote no frame within 2,000 cycles", round));
+
+      // pages of the set of page 70 evict its dirty entry, whose write-back fails
+      for (int k = 1; k <= 7; k++) begin
+        txn = make_read(line_addr(70 + 512 * k, round));
+        txn.allow_error = 1;
+        host.submit(txn);
+      end
+      for (int waited = 0; mem.first_failure(1, line, 64, when) < 0 && waited < 2000 && !stop_requested; waited++)
+        @(posedge env.host_vif.clk);
+      if (mem.first_failure(1, line, 64, when) < 0) tb_error($sformatf("round %0d: no write-back error", round));
+      else if (fill_write.done || behind.done)
+        tb_error($sformatf("round %0d: the fill's requests were answered before the fatal state", round));
+      else meet_cover.sample(MEET_FATAL_FILL);
+      bm_set_fatal(1);
+
+      wait_txn(fill_write);
+      wait_txn(behind);
+      check_txn_resp(fill_write, RESP_SLVERR, $sformatf("round %0d, write waiting on the fill", round));
+      check_txn_resp(behind, RESP_SLVERR, $sformatf("round %0d, read behind the write", round));
+      env.wait_host_idle();
+      apb.read(REG_STATUS, status);
+      if (!status[ST_FATAL]) tb_error($sformatf("round %0d: STATUS %h without FATAL", round, status));
+      tb_note($sformatf("round %0d: fill wrote at %0d, write-back error at %0d, write answered at %0d", round,
+                        aw_seen_at, when, fill_write.done_cycle));
+
+      mem.clear_errors();
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      env.set_enable(0);
+      env.wait_status(ST_IDLE, 1);
+      bm_set_fatal(0);
+      env.start();
+      apb.read(REG_STATUS, status);
+      if (status[ST_FATAL]) tb_error($sformatf("round %0d: INIT left STATUS %h", round, status));
+      read_now(line_addr(300 + round, 0), 63);
+      materialize(1, 8);
+    end
+    env.flush_and_check();
   endtask

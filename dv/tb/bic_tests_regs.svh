@@ -18,6 +18,7 @@
       "stats_codec_demote": stats_codec_demote();
       "regs_unaligned": regs_unaligned();
       "stat_hi_carry": stat_hi_carry();
+      "stat_clear_increment": stat_clear_increment();
       default: found = 0;
     endcase
   endtask
@@ -863,12 +864,18 @@
   static bit [47:0] stat_held;
   static int unsigned carry_at_setup;
   static int unsigned carry_at_access;
+  static bit stat_clear_flag;
+  static bit [47:0] stat_before;
+  static int unsigned clears_seen;
+  static int unsigned clears_moving;
+  static int unsigned clears_nonzero;
 
   // posedge: a read of STAT_LO of the watched counter in its setup or access phase
   static function void stat_phase(bit psel, bit penable, bit pwrite, bit [11:0] paddr);
     bit watched = psel && !pwrite && paddr == REG_STAT_LO + 12'(8 * stat_preset_index);
     stat_setup_flag = watched && !penable;
     stat_access_flag = watched && penable;
+    stat_clear_flag = psel && penable && pwrite && paddr == REG_STAT_LO + 12'(8 * stat_preset_index);
   endfunction
 
   // negedge: the counter as it stands in this cycle, so a change of its high bits is a carry at the last edge
@@ -877,6 +884,14 @@
       if (stat_setup_flag) carry_at_setup++;
       if (stat_access_flag) carry_at_access++;
     end
+
+    // a clear at the last edge leaves zero even when the counter was counting in that cycle
+    if (stat_watch_on && stat_clear_flag) begin
+      clears_seen++;
+      if (value != 0) clears_nonzero++;
+      if (stat_held != stat_before) clears_moving++;
+    end
+    stat_before = stat_held;
     stat_held = stat_preset_pending ? stat_preset_value : value;
   endfunction
 
@@ -968,5 +983,51 @@
                       pairs_checked, carry_at_setup, carry_at_access, wraps));
     if (carry_at_setup == 0) tb_error("no carry out of the low word came in the setup phase of a STAT_LO read");
     if (carry_at_access == 0) tb_error("no carry out of the low word came in the access phase of a STAT_LO read");
+    env.flush_and_check();
+  endtask
+
+  // Zero-page reads stream one per cycle while STAT_LO(0) is written at random times, so many clears land in a
+  // cycle in which the counter also counts. The counter is watched through its register in the register block and
+  // must be zero in the cycle after every clear. Once the reads have ended, a clear must leave zero and the next
+  // reads must count from it.
+  task automatic stat_clear_increment();
+    localparam int unsigned TRIALS = 12;
+    localparam int unsigned STREAM = 240;
+    longint unsigned value;
+    host_txn txn;
+    host_txn stream[$];
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    stat_preset_index = STAT_READ_ZERO;
+    stat_watch_on = 1;
+    for (int unsigned t = 0; t < TRIALS && !stop_requested; t++) begin
+      stream.delete();
+      for (int unsigned i = 0; i < STREAM; i++) begin
+        txn = make_read(line_addr(100 + (t + i) % 200, $urandom_range(63, 0)), 0, BURST_INCR, $urandom_range(15, 0));
+        stream.push_back(txn);
+        host.submit(txn);
+      end
+      while (!stream[STREAM-1].accepted && !stop_requested) begin
+        env.wait_cycles($urandom_range(12, 0));
+        apb.write(REG_STAT_LO + 12'(8 * STAT_READ_ZERO), $urandom());
+      end
+      foreach (stream[i]) wait_txn(stream[i]);
+      env.wait_cycles(20);
+      apb.write(REG_STAT_LO + 12'(8 * STAT_READ_ZERO), 0);
+      read_stat(STAT_READ_ZERO, value);
+      if (value != 0) tb_error($sformatf("trial %0d: counter 0 is %0d after a clear with the block idle", t, value));
+      read_now(line_addr(100 + t, 0), 0);
+      read_now(line_addr(101 + t, 0), 3);
+      read_stat(STAT_READ_ZERO, value);
+      if (value != 2) tb_error($sformatf("trial %0d: counter 0 is %0d after two reads from a clear", t, value));
+    end
+    stat_watch_on = 0;
+    tb_note($sformatf("%0d clears watched, %0d while the counter was counting, %0d left it nonzero", clears_seen,
+                      clears_moving, clears_nonzero));
+    if (clears_nonzero != 0)
+      tb_error($sformatf("%0d of %0d clears did not leave counter 0 at zero", clears_nonzero, clears_seen));
+    if (clears_moving < 10) tb_error($sformatf("only %0d clears met a counting cycle", clears_moving));
+    else meet_cover.sample(MEET_STAT_CLEAR);
     env.flush_and_check();
   endtask
