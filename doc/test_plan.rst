@@ -344,6 +344,18 @@ Review findings and targets
        fill and a read of its line accepted after it must both get SLVERR, the block must
        become idle, and INIT must leave the fatal state.
      - 
+   * - ``policy_refused_write``
+     - Six cold pages made by demotion, each read once at a promotion threshold of 0 with
+       ``FRAME_RESERVE`` one below the free frames and the extent reads held 1,500 cycles.
+       0 to 40 cycles after the read a zero-page fill and then a write to the page are
+       written. Which of the fill and the policy promotion gets the last frame above the
+       reserve is free, and what a write waiting on a refused policy promotion gets is not
+       specified, so both writes bypass the model. The fill may be refused only if a
+       promotion commits, no migration aborts, and the data of the writes answered OKAY is
+       read back. On seeds 1 to 5 the promotion took the frame in every round, even with the
+       fill accepted two cycles after the read, so the fill was refused and the write
+       waiting on the promotion never met a refusal.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.

@@ -423,6 +423,7 @@ localparam int MEET_DISABLE_DEMOTION = 4;
 localparam int MEET_DISABLE_PROMOTION = 5;
 localparam int MEET_FATAL_FILL = 6;
 localparam int MEET_STAT_CLEAR = 7;
+localparam int MEET_POLICY_REFUSED = 8;
 
 covergroup meet_cg with function sample (int meeting);
   meeting: coverpoint meeting {
@@ -434,5 +435,6 @@ covergroup meet_cg with function sample (int meeting);
     bins enable_cleared_mid_promotion = {MEET_DISABLE_PROMOTION};
     bins fatal_state_mid_fill = {MEET_FATAL_FILL};
     bins counter_clear_with_increment = {MEET_STAT_CLEAR};
+    bins write_on_refused_policy_promotion = {MEET_POLICY_REFUSED};
   }
 endgroup

@@ -12,6 +12,7 @@
       "demote_read_phase": demote_read_phase();
       "disable_mid_migration": disable_mid_migration();
       "fatal_mid_fill": fatal_mid_fill();
+      "policy_refused_write": policy_refused_write();
       default: found = 0;
     endcase
   endtask
@@ -742,4 +743,106 @@
       materialize(1, 8);
     end
     env.flush_and_check();
+  endtask
+
+  // A host write reaches a cold page whose policy promotion is fetching its extent, held 1,500 cycles in memory,
+  // while a fill takes the last frame above FRAME_RESERVE. The fill is handed to the port first, 0 to 40 cycles
+  // after the read that started the promotion, and the write right after it. The policy promotion's frame request may then be refused,
+  // and the specification does not say what the write waiting on it gets, so both writes bypass the model and only
+  // what it does say is checked: each write is answered, the fill is refused only if the promotion took the frame,
+  // and the data of every write answered OKAY, and of no other, is read back. The outcome of each round is printed.
+  task automatic policy_refused_write();
+    localparam int unsigned ROUNDS = 6;
+    longint unsigned cold[$];
+    longint unsigned count_base;
+    longint unsigned moved;
+    longint unsigned page;
+    longint unsigned extent;
+    longint unsigned start[3];
+    longint unsigned now[3];
+    int counters[3] = '{STAT_PROMOTE, STAT_ALLOC_REFUSED, STAT_MIG_ERROR};
+    int unsigned delays[ROUNDS] = '{0, 1, 2, 4, 8, 40};
+    int unsigned fetches;
+    int unsigned refused_rounds = 0;
+    bit [31:0] free;
+    bit [31:0] irq;
+    host_txn reader;
+    host_txn write;
+    host_txn fill;
+    host_txn both[2];
+    demote_start(512, 48, 24);
+    for (int i = 0; i < 12; i++) write_corpus_page(40 + i, CORPUS_TEXT, 2000 + i);
+    ownership_check("before demotion");
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    ownership_check("demoted");
+    foreach (demote_pages[i]) if (entry_tier(demote_pages[i]) == TIER_COLD) cold.push_back(demote_pages[i]);
+    if (cold.size() < ROUNDS) begin
+      tb_error($sformatf("only %0d pages went cold", cold.size()));
+      return;
+    end
+
+    for (int round = 0; round < ROUNDS && !stop_requested; round++) begin
+      page = cold[round];
+      extent = longint'(dram_entry(page) >> 8 & 128'h7ff_ffff) * 512;
+      apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd63});
+      apb.read(REG_FREE_COUNT, free);
+      apb.write(REG_FRAME_RESERVE, free - 1);
+      apb.write(REG_IRQ_STATUS, 32'(1) << IRQ_ALLOC_FAIL);
+      foreach (counters[i]) read_stat(counters[i], start[i]);
+      mem.add_slow(extent, 3072);
+      mem.slow_extra = 1500;
+      mem.set_watch(extent, 3072);
+
+      // the read takes the count to the threshold of 0, and the policy promotion fetches the whole extent
+      apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd0});
+      reader = make_read(line_addr(page, 0), 0, BURST_INCR, 1);
+      host.submit(reader);
+      while (!reader.accepted && !stop_requested) @(posedge env.host_vif.clk);
+      env.wait_cycles(delays[round]);
+      write = make_write(line_addr(page, 20 + round), 0, BURST_INCR, 2, 1);
+      fill = make_write(line_addr(300 + round, round), 0, BURST_INCR, 3);
+      both = '{fill, write};
+      foreach (both[i]) begin
+        both[i].force_error = 1;
+        both[i].check_resp = 0;
+        host.submit(both[i]);
+      end
+      wait_txn(reader);
+      wait_txn(write);
+      wait_txn(fill);
+      apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd63});
+      env.wait_cycles(3000);
+      fetches = mem.watch_reads;
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      foreach (counters[i]) read_stat(counters[i], now[i]);
+      apb.read(REG_IRQ_STATUS, irq);
+      tb_note($sformatf("round %0d: writes %0d cycles after the read, page %0d write %0d at %0d, fill %0d at %0d, %0d extent reads, %0d promotions, %0d refusals counted, ALLOC_FAIL %0d",
+                        round, delays[round], page, write.resp_seen[0], write.accept_cycle, fill.resp_seen[0],
+                        fill.accept_cycle, fetches, now[0] - start[0],
+                        now[1] - start[1], irq[IRQ_ALLOC_FAIL]));
+      if (write.resp_seen[0] != RESP_OKAY) refused_rounds++;
+
+      // the fill may lose the last frame above the reserve only to the promotion
+      if (fill.resp_seen[0] != RESP_OKAY && now[0] == start[0])
+        tb_error($sformatf("round %0d: the fill was refused and no promotion committed", round));
+      if (now[2] != start[2]) tb_error($sformatf("round %0d: %0d migrations aborted by an error", round, now[2] - start[2]));
+      foreach (both[i])
+        if (both[i].resp_seen[0] == RESP_OKAY) begin
+          bm_write_line(both[i].beat_addr(0), both[i].data[0], both[i].strobe[0]);
+          if (both[i] == fill) bm_sync_tier(longint'(both[i].addr >> 12), TIER_HOT);
+        end
+      apb.write(REG_FRAME_RESERVE, layout.frame_reserve);
+      ownership_check($sformatf("round %0d", round));
+      read_now(line_addr(page, 0), 63);
+      read_now(line_addr(300 + round, 0), 63);
+    end
+    tb_note($sformatf("%0d of %0d writes to a page under a policy promotion were answered with an error", refused_rounds,
+                      ROUNDS));
+    if (refused_rounds > 0) meet_cover.sample(MEET_POLICY_REFUSED);
+    read_every_line(demote_pages);
+    ownership_check("end of test");
   endtask
