@@ -356,6 +356,14 @@ Review findings and targets
        fill accepted two cycles after the read, so the fill was refused and the write
        waiting on the promotion never met a refusal.
      - 
+   * - ``reset_mid_demotion``
+     - Three rounds in which reset is asserted for 2 to 6 cycles up to 60 cycles after the
+       first extent write of the demotions of six text pages, held 600 cycles in memory,
+       with 40 random host requests to the pages outstanding. The environment checks every
+       output during reset. A read after reset gets SLVERR with a ``DISABLED`` record, and
+       after INIT the pages read as zeros, are written again, demote again and pass the DRAM
+       image check and the ownership walk.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.
@@ -1133,9 +1141,11 @@ not marked required are printed as reported.
      - in the tests of the meeting cases, each meeting placed as intended: a rejected write
        and read in one cycle, a command with a rejected request unanswered, a refused fill
        beside a granted one in flight, a read during a demotion, ENABLE cleared during a
-       demotion and during a policy promotion, the fatal state during a fill, and a
-       statistics clear in a counting cycle. Each test also fails by itself when its meeting
-       did not occur often enough.
+       demotion and during a policy promotion, the fatal state during a fill, a statistics
+       clear in a counting cycle, reset with an extent write outstanding, and a write to a
+       page under a policy promotion answered with an error (not reached so far). Each test
+       except ``policy_refused_write`` also fails by itself when its meeting did not occur
+       often enough.
 
 The corner bins are sampled as follows.
 

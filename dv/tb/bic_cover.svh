@@ -424,6 +424,7 @@ localparam int MEET_DISABLE_PROMOTION = 5;
 localparam int MEET_FATAL_FILL = 6;
 localparam int MEET_STAT_CLEAR = 7;
 localparam int MEET_POLICY_REFUSED = 8;
+localparam int MEET_RESET_DEMOTION = 9;
 
 covergroup meet_cg with function sample (int meeting);
   meeting: coverpoint meeting {
@@ -436,5 +437,6 @@ covergroup meet_cg with function sample (int meeting);
     bins fatal_state_mid_fill = {MEET_FATAL_FILL};
     bins counter_clear_with_increment = {MEET_STAT_CLEAR};
     bins write_on_refused_policy_promotion = {MEET_POLICY_REFUSED};
+    bins reset_mid_demotion = {MEET_RESET_DEMOTION};
   }
 endgroup

@@ -13,6 +13,7 @@
       "disable_mid_migration": disable_mid_migration();
       "fatal_mid_fill": fatal_mid_fill();
       "policy_refused_write": policy_refused_write();
+      "reset_mid_demotion": reset_mid_demotion();
       default: found = 0;
     endcase
   endtask
@@ -843,6 +844,69 @@
     tb_note($sformatf("%0d of %0d writes to a page under a policy promotion were answered with an error", refused_rounds,
                       ROUNDS));
     if (refused_rounds > 0) meet_cover.sample(MEET_POLICY_REFUSED);
+    read_every_line(demote_pages);
+    ownership_check("end of test");
+  endtask
+
+  // Reset is asserted in mid-traffic while demotions have their extent writes held 600 cycles in memory. The
+  // environment checks that every READY and VALID output is low during reset, a read in the first cycles after it
+  // must be rejected with DISABLED, and after INIT the pages read as zeros, take writes and demotions again and pass
+  // the DRAM image check.
+  task automatic reset_mid_demotion();
+    longint unsigned extent_low;
+    longint unsigned extent_bytes;
+    longint unsigned count_base;
+    longint unsigned moved;
+    host_txn txn;
+    demote_start(256, 32, 24);
+    extent_low = longint'(layout.pool_base[1]) * 512;
+    extent_bytes = longint'(layout.pool_base[0]) * 512 - extent_low;
+    for (int round = 0; round < 3 && !stop_requested; round++) begin
+      if (round > 0) env.start();
+      demote_pages.delete();
+      for (int i = 0; i < 6; i++) write_corpus_page(30 + i, CORPUS_TEXT, 2100 + 8 * round + i);
+      ownership_check($sformatf("round %0d, before demotion", round));
+      mem.add_slow(extent_low, extent_bytes);
+      mem.slow_extra = 600;
+      aw_watching = 1;
+      fork
+        first_aw_watch(extent_low, extent_bytes);
+      join_none
+      env.wait_cycles(2);
+      demotion_on();
+      for (int waited = 0; aw_seen_at < 0 && waited < 100000 && !stop_requested; waited++)
+        @(posedge env.host_vif.clk);
+      aw_watching = 0;
+      if (aw_seen_at < 0) begin
+        tb_error($sformatf("round %0d: no demotion wrote an extent within 100,000 cycles", round));
+        break;
+      end
+      for (int i = 0; i < 40; i++) host.submit(random_txn(30, 6, 50, 3));
+      env.wait_cycles($urandom_range(60, 0));
+      tb_note($sformatf("round %0d: reset with %0d host requests pending, %0d memory writes outstanding", round,
+                        host.pending, mem.writes_outstanding));
+      if (mem.writes_outstanding > 0) meet_cover.sample(MEET_RESET_DEMOTION);
+      else tb_error($sformatf("round %0d: no memory write outstanding at the reset", round));
+      env.pulse_reset($urandom_range(6, 2));
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      txn = make_read(line_addr(30 + round, 0), 0, BURST_INCR, 9);
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, $sformatf("round %0d, read after reset", round));
+      env.wait_cycles(4);
+      expect_last_error(CAUSE_DISABLED, 9, line_addr(30 + round, 0), $sformatf("round %0d, read after reset", round));
+    end
+    env.start();
+    demote_pages.delete();
+    for (int page = 30; page < 36; page++) read_now(line_addr(page, 0), 63);
+    for (int i = 0; i < 6; i++) write_corpus_page(30 + i, CORPUS_TEXT, 2200 + i);
+    ownership_check("after the last reset");
+    read_stat(STAT_DEMOTE, count_base);
+    demotion_on();
+    demotion_settle(count_base, moved);
+    demotion_off();
+    if (moved == 0) tb_error("no demotion after the resets");
     read_every_line(demote_pages);
     ownership_check("end of test");
   endtask
