@@ -299,6 +299,71 @@ Review findings and targets
        before to three after it. The write is OKAY, no demotion commits, and after FLUSH
        the page is hot with ``MIG`` 0.
      - P7
+   * - ``reject_pair_same_cycle``
+     - 160 pairs of a rejected write and a rejected read (one out of range, the other an
+       unsupported size or a FIXED burst, addresses with their low bits set), the read handed
+       to the port 0 to 3 cycles after the write. The first record is the write's and the last
+       the read's when both are accepted in one cycle, and otherwise they follow acceptance
+       order. ``ERR_COUNT`` is 2 after each pair and counter 21 counts every request. At least
+       one pair in eight must be accepted in one cycle (40 of 160 on seeds 1 to 5).
+     - 
+   * - ``cmd_after_rejected``
+     - With ENABLE clear and ``STATUS.IDLE`` read as set, a read or write is rejected and its
+       response held, and FLUSH (INIT in the last of eight rounds) is then written: refused,
+       ``IDLE`` clear, the rejection logged first and ``CMD_REFUSED`` last, ``CMD_DONE`` clear.
+       Once the response is taken the same command is accepted.
+     - 
+   * - ``fill_race_exhaust``
+     - Twelve rounds with one to four frames above a reserve of 4 and one, three or five
+       more new zero pages written at once. The writes bypass the model because the
+       specification leaves free which of them is refused. Exactly the frames above the reserve
+       are granted, counter 14 counts every refused fill, ``FREE_COUNT`` ends at the reserve
+       and ``ALLOC_FAIL`` is set. The granted writes are then given to the model, which checks
+       every line of the pages and the DRAM image. Every round must have a refused write
+       accepted before the B of a granted one.
+     - 
+   * - ``demote_read_phase``
+     - As ``demote_write_phase``, with a read of the page in place of the write, twelve
+       rounds. Every demotion commits and none is abandoned, a read accepted before the first
+       extent write counts as a hot read, a second read after the commit as a cold read, and
+       the page is cold after FLUSH. On seeds 1 to 5 the reads one cycle after the last
+       extent B were still served from the frame and those three or more cycles after it from
+       the extent.
+     - 
+   * - ``disable_mid_migration``
+     - ENABLE is cleared 0 to 40 cycles after the first extent write of the demotions of
+       eight text pages, held 800 cycles in memory, and again after the first frame write of a
+       policy promotion (threshold 0). ``STATUS.IDLE`` is clear right after, and once it is
+       set the migrations in flight have committed (six demotions, one promotion), none is
+       abandoned, and no counter moves in the next 20,000 cycles with the watermarks still
+       open.
+     - 
+   * - ``fatal_mid_fill``
+     - Three rounds in which a zero-page fill has its frame writes held 3,000 cycles in
+       memory when the eviction of a dirty entry gets a BRESP error. The write waiting on the
+       fill and a read of its line accepted after it must both get SLVERR, the block must
+       become idle, and INIT must leave the fatal state.
+     - 
+   * - ``policy_refused_write``
+     - Six cold pages made by demotion, each read once at a promotion threshold of 0 with
+       ``FRAME_RESERVE`` one below the free frames and the extent reads held 1,500 cycles.
+       0 to 40 cycles after the read a zero-page fill and then a write to the page are
+       written. Which of the fill and the policy promotion gets the last frame above the
+       reserve is free, and what a write waiting on a refused policy promotion gets is not
+       specified, so both writes bypass the model. The fill may be refused only if a
+       promotion commits, no migration aborts, and the data of the writes answered OKAY is
+       read back. On seeds 1 to 5 the promotion took the frame in every round, even with the
+       fill accepted two cycles after the read, so the fill was refused and the write
+       waiting on the promotion never met a refusal.
+     - 
+   * - ``reset_mid_demotion``
+     - Three rounds in which reset is asserted for 2 to 6 cycles up to 60 cycles after the
+       first extent write of the demotions of six text pages, held 600 cycles in memory,
+       with 40 random host requests to the pages outstanding. The environment checks every
+       output during reset. A read after reset gets SLVERR with a ``DISABLED`` record, and
+       after INIT the pages read as zeros, are written again, demote again and pass the DRAM
+       image check and the ownership walk.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.
@@ -404,6 +469,24 @@ the image check has decoded the extent with liblz4 to the page's data.
        extent written, and counter 11 by the pages that left the hot tier. A promotion of one
        of them adds the beats of its four blocks and 64 lines.
      - 
+   * - ``stat_clear_increment``
+     - Zero-page reads stream one per cycle while ``STAT_LO(0)`` is written at random
+       times, twelve trials of 240 reads. Watched through the same counter register as
+       ``stat_hi_carry``, the counter must be zero in the cycle after every clear, including
+       the clears that land in a cycle in which it counts (at least ten required, about 350
+       of 440 on seeds 1 to 5). With the block idle a clear reads back as zero and two reads
+       then count two.
+     - 
+   * - ``stat_hi_carry`` (two seeds)
+     - Counter 0 is preset by the testbench to 1 to 24 counts short of a carry out of its
+       low word (and, in one trial of eight, of its 48-bit wrap), through its register in the
+       register block, the only internal name the testbench uses. 40 zero-page reads then
+       stream while ``STAT_LO`` and ``STAT_HI`` are read in ten pairs, 240 trials. Every pair
+       must lie between the preset and the preset plus the reads accepted, never below the
+       pair before, and the counter must end at the preset plus 40. The test fails unless
+       the carry fell in the setup phase and in the access phase of a ``STAT_LO`` read in
+       some trials (41 to 63 and 37 to 53 of 240 on seeds 1 to 5).
+     - 
 
 Each register field, interrupt and error cause and statistics counter of the specification
 is checked by the tests below.
@@ -506,7 +589,7 @@ is checked by the tests below.
      - ``err_burst``, ``err_log``, ``fatal_spill``, ``fatal_refill``
 
 The high bits of a statistics counter, their latch in ``STAT_HI`` and the 48-bit wrap are
-never reached in simulation, so ``STAT_HI`` is only seen as zero. The cycle in which an
+reached only by the preset of ``stat_hi_carry``. The cycle in which an
 error is logged cannot be seen at the ports, so ``err_clear_stream`` checks that a clear
 keeps every error whole but cannot tell a kept error of the clear's own cycle from one
 logged the cycle before.
@@ -1053,6 +1136,16 @@ not marked required are printed as reported.
    * - ``bic_meta_decide.refused_page_after_unpin``
      - no
      - a page whose miss was refused is looked up again after a migration of its set ends
+   * - ``meet_cg.meeting``
+     - no
+     - in the tests of the meeting cases, each meeting placed as intended: a rejected write
+       and read in one cycle, a command with a rejected request unanswered, a refused fill
+       beside a granted one in flight, a read during a demotion, ENABLE cleared during a
+       demotion and during a policy promotion, the fatal state during a fill, a statistics
+       clear in a counting cycle, reset with an extent write outstanding, and a write to a
+       page under a policy promotion answered with an error (not reached so far). Each test
+       except ``policy_refused_write`` also fails by itself when its meeting did not occur
+       often enough.
 
 The corner bins are sampled as follows.
 
