@@ -428,7 +428,9 @@ other allocations have taken frames since it was started. A demotion first takes
 extent, and that request is refused only when no 3 KB extent is free. Once the page is
 compressed, the demotion asks for an extent of the class that fits, and when that class
 has none free the page is stored in the 3 KB extent it already holds. A refused policy
-migration ends without an error record and leaves the page as it was. No other allocation
+migration ends without an error record and leaves the page as it was. A host write that
+waited on a refused policy promotion is then taken as a write to a cold page, and starts a
+promotion of its own. No other allocation
 request is refused. A request to a pool whose free items are all in its DRAM stack waits
 for a refill and is not refused.
 
@@ -506,7 +508,9 @@ refused when that cycle comes before the last response of an outstanding memory 
 cycles after that response, and whether a command written in those cycles is accepted is
 free. A read of ``STATUS`` returns the state of its setup phase, so a command written after
 ``STATUS.IDLE`` was read as set is still refused if a host request arrived in between, even
-one that is rejected.
+one that is rejected. Whether a command is accepted when a host request is accepted in the
+cycle of its access phase is free. Since INIT and FLUSH are accepted only while
+``CTRL.ENABLE`` is clear, such a request is rejected, and its response is sent either way.
 
 Fatal state
 -----------
@@ -525,7 +529,8 @@ whether or not the INIT then succeeds.
 A migration in flight when the fatal state begins that has not yet asked for its frame or
 extent ends without one, and a write waiting on it gets SLVERR with cause
 ``FATAL_STATE``. A migration past that point finishes and writes the metadata entry, which
-changes no host data. A write-back or spill error during FLUSH enters the fatal state, and
+changes no host data. A write waiting on it is answered when it ends, by the request
+pipeline, with SLVERR and a record of cause ``FATAL_STATE``. A write-back or spill error during FLUSH enters the fatal state, and
 the FLUSH still runs to its end and sets ``IRQ_STATUS.CMD_DONE``, after which DRAM holds
 no defined image.
 
@@ -740,7 +745,8 @@ types are RW (read and write), RO (read only, writes ignored), W1S (write 1 to s
 
 ``OVERFLOW`` is set when errors arrive that would take the count past 0xFFFF. When several errors
 arrive in one cycle, all are counted, and the one from the lowest-numbered source is
-recorded. The host AXI front end logs its rejections one per cycle in acceptance order, so
+recorded. Every source but the host AXI front end reports at most one error in a cycle.
+The host AXI front end logs its rejections one per cycle in acceptance order, so
 when a write and a read are rejected in one cycle the write's record comes first. The error
 address is the host byte address of the request where there is one
 (for a request answered after acceptance, the address of the first line of its line
