@@ -1,6 +1,9 @@
 BIC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-BIC_FILE_LIST ?= $(BIC_ROOT)/rtl/bic.f
-BIC_FILE_LINES := $(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*\#' $(BIC_FILE_LIST))
+# design file list, a path from the repository root
+BIC_FILE_LIST ?= rtl/bic.f
+BIC_FILE_PATH := $(BIC_ROOT)/$(BIC_FILE_LIST)
+$(if $(wildcard $(BIC_FILE_PATH)),,$(error file list $(BIC_FILE_PATH) not found))
+BIC_FILE_LINES := $(shell grep -v -e '^[[:space:]]*//' -e '^[[:space:]]*\#' $(BIC_FILE_PATH))
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= bic_top
