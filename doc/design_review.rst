@@ -422,5 +422,6 @@ Ports and structure
        derives the reach, source banks and port need of the four heads in parallel, splits
        the matches over the two ports by trying the eight assignments in a fixed order, and chooses
        the context a cycle ahead.
-     - decompressor unit: every test, with the plan's bank assertion; ``make synth`` has
-       not been run again on the rebuilt planner
+     - decompressor unit: every test, with the plan's bank assertion; ``make synth`` of
+       the decompressor alone (+779.7 ps at the planner, +641.5 ps for the unit); the whole
+       block has not been synthesized again on the rebuilt planner

@@ -1094,6 +1094,53 @@ history bank, which the two read ports cannot serve, so the third waits for the 
 window. The planner that preceded the present one gave 12.30 and 13.62 bytes per cycle on
 the same blocks (block and steady rate), and equal figures on every other row.
 
+The decompressor synthesized alone (``make synth BIC_FILE_LIST=rtl/lz4dec.f
+DESIGN_NAME=bic_lz4_dec SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
+left out) has 179,199 cells, 12,767 flops and 52 macros, and its worst setup slack is
++641.5 ps with no failing path. The worst path starts at a parser's input position, runs
+through the view of the input and the checks of up to four sequences, and ends at the
+entries of that context's run queue. The table gives the worst slack at the flops and
+macros of each part. The parsers and run queues are flattened into the unit's top cells,
+so their rows, and the planner's own loop, were read from the same netlist in OpenSTA
+outside the make targets. That loop, from one run queue's read position through the
+planner to the other's, has +1,147.4 ps. The unit's ports are timed at 625 ps from the
+clock edge, so a path that enters from another unit is only known from a synthesis of the
+whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instance
+     - Setup slack (ps)
+   * - host parser
+     - ``g_ctx[0].u_parse``
+     - 804.5
+   * - host run queue
+     - ``g_ctx[0].u_runq``
+     - 641.5
+   * - promotion parser
+     - ``g_ctx[1].u_parse``
+     - 641.9
+   * - promotion run queue
+     - ``g_ctx[1].u_runq``
+     - 740.3
+   * - window planner
+     - ``u_plan``
+     - 779.7
+   * - executor
+     - ``u_exec``
+     - 743.2
+   * - line assembly
+     - ``u_out``
+     - 2,535.1
+   * - host fetch
+     - ``u_fetch_host``
+     - 883.9
+   * - promotion fetch
+     - ``u_fetch_promo``
+     - 746.4
+
 LZ4 compressor
 ~~~~~~~~~~~~~~
 
@@ -1142,6 +1189,14 @@ pair then has no extension bytes, fits in 16 bytes, and has all its literals in 
 window read for the first record, so the stage takes as many sequences per cycle as the
 matcher pushes per word.
 
+The compressor synthesized alone (``make synth BIC_FILE_LIST=rtl/lz4enc.f
+DESIGN_NAME=bic_lz4_enc SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
+left out) has 95,491 cells, 6,008 flops and 52 macros. Its worst setup slack is
++1,027.0 ps, on the path from ``i_rd_info`` through the fetch unit's beat match to the
+input beat bit of ``o_stat``, which has no register. Every part has at least +1,607.8 ps
+at its flops and macros. The worst path between flops, read from the same netlist in
+OpenSTA outside the make targets, has +1,778.2 ps in the sequence queue.
+
 Hotness and policy
 ~~~~~~~~~~~~~~~~~~
 
@@ -1165,3 +1220,11 @@ gates one cycle late, so an offer already made is held in its register and withd
 offered again with the same page when the gate opens. A scan read that waits for the
 memory port when the cap drops to zero is sent in the host class, so it cannot wait
 forever.
+
+The policy unit synthesized alone (``make synth BIC_FILE_LIST=rtl/policy.f
+DESIGN_NAME=bic_policy SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
+left out) has 82,253 cells and 11,506 flops. Its worst setup slack is +1,246.4 ps, on the
+path from the configuration input through the promotion gate to ``o_promo_valid``. The
+candidate table has +1,427.5 ps at its flops and the scanner +1,610.3 ps. The worst path
+between flops, read from the same netlist in OpenSTA outside the make targets, has
++1,959.6 ps in the crossing queue.
