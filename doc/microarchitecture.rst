@@ -1099,47 +1099,94 @@ DESIGN_NAME=bic_lz4_dec SYNTH_HIERARCHICAL=1``, slow corner before placement, re
 left out) has 179,199 cells, 12,767 flops and 52 macros, and its worst setup slack is
 +641.5 ps with no failing path. The worst path starts at a parser's input position, runs
 through the view of the input and the checks of up to four sequences, and ends at the
-entries of that context's run queue. The table gives the worst slack at the flops and
-macros of each part. The parsers and run queues are flattened into the unit's top cells,
-so their rows, and the planner's own loop, were read from the same netlist in OpenSTA
-outside the make targets. That loop, from one run queue's read position through the
-planner to the other's, has +1,147.4 ps. The unit's ports are timed at 625 ps from the
-clock edge, so a path that enters from another unit is only known from a synthesis of the
-whole block.
+entries of that context's run queue. The table gives the parts as the target prints them,
+with the worst slack at their flops and macros. The planner's own loop, from one run
+queue's read position through the planner to the other's, was read from the same netlist
+in OpenSTA outside the make targets and has +1,147.4 ps. The unit's ports are timed at
+625 ps from the clock edge, so a path that enters from another unit is only known from a
+synthesis of the whole block.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Instance
+     - Cells
+     - Flops
+     - Macros
      - Setup slack (ps)
    * - host parser
      - ``g_ctx[0].u_parse``
+     - 26,498
+     - 1,602
+     - 0
      - 804.5
    * - host run queue
      - ``g_ctx[0].u_runq``
+     - 29,308
+     - 2,681
+     - 0
      - 641.5
+   * - host job records
+     - ``g_ctx[0].u_info``
+     - 987
+     - 189
+     - 0
+     - 2,529.9
    * - promotion parser
      - ``g_ctx[1].u_parse``
+     - 25,281
+     - 1,602
+     - 0
      - 641.9
    * - promotion run queue
      - ``g_ctx[1].u_runq``
+     - 29,246
+     - 2,681
+     - 0
      - 740.3
+   * - promotion job records
+     - ``g_ctx[1].u_info``
+     - 987
+     - 189
+     - 0
+     - 2,580.2
    * - window planner
      - ``u_plan``
+     - 4,458
+     - 720
+     - 0
      - 779.7
    * - executor
      - ``u_exec``
+     - 49,380
+     - 766
+     - 32
      - 743.2
    * - line assembly
      - ``u_out``
+     - 8,781
+     - 1,590
+     - 0
      - 2,535.1
    * - host fetch
      - ``u_fetch_host``
+     - 2,266
+     - 417
+     - 8
      - 883.9
    * - promotion fetch
      - ``u_fetch_promo``
+     - 1,756
+     - 309
+     - 12
      - 746.4
+   * - glue and statistics outputs
+     - ``bic_lz4_dec``
+     - 251
+     - 21
+     - 0
+     - 1,511.8
 
 LZ4 compressor
 ~~~~~~~~~~~~~~

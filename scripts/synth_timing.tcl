@@ -1,11 +1,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# unit instance of a cell or pin name, below bic_top or its tiering wrapper, or the block
-# itself for glue logic
+# unit instance of a cell or pin name, below bic_top or its tiering wrapper, with its
+# generate block if it has one, or the block itself for glue logic; cell names in the
+# database escape the brackets of a generate block, pin names do not
 proc unit_of {name} {
-  if {[regexp {^\\?(?:u_tier[./])?(u_[A-Za-z0-9_]+)} $name match unit]} {
-    return $unit
+  set pattern {^\\?(?:u_tier[./])?((?:g_[A-Za-z0-9_]+\\?\[[0-9]+\\?\]\.)?u_[A-Za-z0-9_]+)}
+  if {[regexp $pattern $name match unit]} {
+    return [string map {\\ {}} $unit]
   }
   return $::env(DESIGN_NAME)
 }
