@@ -105,7 +105,7 @@ module bic_meta_decide
   logic                                     hit;
   logic        [      WAY_W-1:0]            hit_way;
   logic                                     hit_bad;
-  logic                                     hit_pinned;
+  logic                                     pin_blocked;
   logic        [  META_WAYS-1:0]            s3_exclude;
   logic        [  META_WAYS-1:0]            pin_eff;
   logic        [  META_WAYS-1:0]            pin_host_eff;
@@ -114,6 +114,13 @@ module bic_meta_decide
   logic        [      MSHRS-1:0]            merge_vector;
   logic                                     merge;
   logic        [     MSHR_W-1:0]            merge_index;
+
+  // reservation
+  logic                                     reserve_valid_r;
+  logic        [     PAGE_W-1:0]            reserve_page_r;
+  logic                                     reserve_other;
+  logic                                     reserve_take;
+  logic                                     reserve_release;
 
   // victim choice
   logic        [  META_WAYS-1:0]            eligible;
@@ -199,7 +206,7 @@ module bic_meta_decide
   // and the way index stays off the decision path. The write-back page likewise takes the
   // victim way without waiting for the decision, because it is used only on an allocation.
   assign hit_bad = (i_row_bad & hit_vector) != '0;
-  assign hit_pinned = (pin_eff & hit_vector) != '0;
+  assign pin_blocked = ((pin_eff & hit_vector) != '0) || reserve_other;
 
   // secondary miss, including a register allocated by the op now in stage 3
   always_comb begin
@@ -232,7 +239,9 @@ module bic_meta_decide
     victim_ok = 1'b1;
     victim_writeback = 1'b0;
     victim_way = '0;
-    if (victim_empty != '0) begin
+    if (reserve_other) begin
+      victim_ok = 1'b0;
+    end else if (victim_empty != '0) begin
       victim_way = lowest(victim_empty);
     end else if ((victim_dirty != '0) && i_wb_free_ok) begin
       victim_way = rotate_pick(victim_dirty, victim_start_r);
@@ -249,6 +258,24 @@ module bic_meta_decide
       victim_start_r <= '0;
     end else if (i_s2_req && allocate) begin
       victim_start_r <= victim_start_r + WAY_W'(1);
+    end
+  end
+
+  // A host miss refused for want of a way reserves its set until a host lookup finds its page.
+  // Meanwhile no other page takes or pins a way of the set, because a replay woken by an unpin
+  // or a fill reaches this stage several cycles behind new requests.
+  assign reserve_other = reserve_valid_r && (reserve_page_r[SET_W-1:0] == s2_set) &&
+      (reserve_page_r != i_page);
+  assign reserve_take = !reserve_valid_r && is_host_op && !hit && !merge && !victim_ok;
+  assign reserve_release = reserve_valid_r && (reserve_page_r == i_page) &&
+      ((is_host_op && hit) || (i_fill_apply && i_fill_err));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      reserve_valid_r <= 1'b0;
+    end else if (reserve_take || reserve_release) begin
+      reserve_valid_r <= reserve_take;
+      reserve_page_r  <= i_page;
     end
   end
 
@@ -274,9 +301,9 @@ module bic_meta_decide
         status = MC_HIT;
         if (is_host_op) begin
           host_update = i_count;
-          pin_ok = !hit_pinned && (pins_total < PIN_COUNT_W'(HOST_PIN_MAX));
+          pin_ok = !pin_blocked && (pins_total < PIN_COUNT_W'(HOST_PIN_MAX));
         end else if (i_op == OP_MIG_PIN) begin
-          if (hit_pinned || (pins_total >= PIN_COUNT_W'(HOST_PIN_MAX)) ||
+          if (pin_blocked || (pins_total >= PIN_COUNT_W'(HOST_PIN_MAX)) ||
               (!i_host_class && (pins_policy >= PIN_COUNT_W'(POLICY_PIN_MAX)))) begin
             status = MC_PIN_NO;
           end else begin
@@ -401,7 +428,8 @@ module bic_meta_decide
     if (!i_rst_n || i_init) begin
       wake_r <= 1'b0;
     end else begin
-      wake_r <= i_fill_apply || (i_s2_req && unpin) || i_wb_done || conservative_wake;
+      wake_r <= i_fill_apply || (i_s2_req && unpin) || i_wb_done || conservative_wake ||
+          reserve_release;
     end
   end
 
@@ -520,49 +548,37 @@ module bic_meta_decide
       i_hot_row[hit_way][WRITTEN_BIT-1:0]) : (!o_hot_write && (o_next_dirty == i_row_dirty)))
   else $error("bic_meta_decide: a lookup that does not count changed the hotness");
 
-  // A host miss that finds every way of its set pinned or waiting for a fill is refused. Its
-  // page is watched until a lookup of it is answered, and once a way of the set has been
-  // unpinned it may be refused again only within UNPIN_WAIT_MAX cycles.
+  // once a way of its set has been unpinned, the reserved page is found within UNPIN_WAIT_MAX
+  // cycles
   localparam int UNPIN_WAIT_MAX = 1024;
 
-  logic                     blocked_miss;
-  logic                     watch_valid_r;
-  logic        [PAGE_W-1:0] watch_page_r;
-  logic                     watch_unpinned_r;
-  int unsigned              watch_wait_r;
+  logic        blocked_miss;
+  logic        watch_unpinned_r;
+  int unsigned watch_wait_r;
 
   assign blocked_miss = is_host_op && !hit && !merge && (eligible == '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init) begin
-      watch_valid_r <= 1'b0;
+    if (!i_rst_n || i_init || !reserve_valid_r) begin
       watch_unpinned_r <= 1'b0;
       watch_wait_r <= 0;
-    end else if (!watch_valid_r) begin
-      watch_valid_r <= blocked_miss;
-      watch_page_r <= i_page;
-      watch_unpinned_r <= 1'b0;
-      watch_wait_r <= 0;
-    end else if (is_host_op && (i_page == watch_page_r) && (status != MC_RETRY)) begin
-      watch_valid_r <= 1'b0;
     end else if (watch_unpinned_r) begin
       watch_wait_r <= watch_wait_r + 1;
     end else begin
-      watch_unpinned_r <= i_s2_req && unpin && (s2_set == watch_page_r[SET_W-1:0]);
+      watch_unpinned_r <= i_s2_req && unpin && (s2_set == reserve_page_r[SET_W-1:0]);
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_valid_r && watch_unpinned_r && is_host_op && (i_page == watch_page_r) &&
-      (status == MC_RETRY) |-> watch_wait_r <= UNPIN_WAIT_MAX)
-  else $error("bic_meta_decide: miss refused %0d cycles after an unpin in its set", watch_wait_r);
+      watch_unpinned_r |-> watch_wait_r <= UNPIN_WAIT_MAX)
+  else $error("bic_meta_decide: reserved page not found %0d cycles after an unpin", watch_wait_r);
 
   miss_blocked_by_pins :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_miss);
 
   refused_page_after_unpin :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_valid_r && watch_unpinned_r && is_host_op && (i_page == watch_page_r));
+      watch_unpinned_r && is_host_op && (i_page == reserve_page_r));
 `endif
 
 endmodule

@@ -156,6 +156,7 @@ module tb_meta_cache;
   bit model_evicted[int];
   int model_pin[int];
   bit pin_busy[int];
+  bit refused_page[int];
   bit flushing;
   bit clean_used;
   int mshr_page[MSHRS];
@@ -191,6 +192,7 @@ module tb_meta_cache;
   int count_retry;
   int count_s3_pin;
   int count_pin_refused;
+  int count_held_off;
 
   function automatic void fail(string message);
     errors++;
@@ -317,6 +319,15 @@ module tb_meta_cache;
     return count;
   endfunction
 
+  // The first host miss refused for want of a way reserves its set until its page is found, and
+  // other pages of the set may not pin meanwhile. Any page refused and not yet found may hold it.
+  function automatic bit held_off(int page);
+    foreach (refused_page[p]) begin
+      if (set_of(p) == set_of(page) && p != page) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void enqueue(pipe_op_e op, int page, logic host_class = 0,
                                   meta_entry_t entry = '0, bit count = 1, bit refuse = 0);
     op_t o;
@@ -357,6 +368,8 @@ module tb_meta_cache;
     if (is_host(o.op)) begin
       if (rsp.status == MC_HIT || rsp.status == MC_BAD) expect_hit++;
       if (rsp.status == MC_MISS) expect_miss++;
+      if (rsp.status == MC_HIT || rsp.status == MC_BAD) refused_page.delete(o.page);
+      if (rsp.status == MC_RETRY) refused_page[o.page] = 1;
     end
     if (model_pin[o.page] != 0 && rsp.status != MC_HIT && rsp.status != MC_PIN_NO) begin
       fail($sformatf("pinned page %0h answered %s", o.page, rsp.status.name()));
@@ -384,7 +397,8 @@ module tb_meta_cache;
                 fail($sformatf("pin_ok on page %0h beyond the limits", o.page));
               end
             end else if (model_pin[o.page] == 0 && pins_in_set(set, 0) < HOST_PIN_MAX && !window) begin
-              fail($sformatf("pin_ok refused on page %0h within the limits", o.page));
+              if (held_off(o.page)) count_held_off++;
+              else fail($sformatf("pin_ok refused on page %0h within the limits", o.page));
             end
             if (rsp.pinned != (model_pin[o.page] != 0)) begin
               fail($sformatf("pinned flag wrong on page %0h", o.page));
@@ -465,7 +479,8 @@ module tb_meta_cache;
           fail($sformatf("op %s on %0h answered PIN_NO", o.op.name(), o.page));
         end else if (model_pin[o.page] == 0 && pins_in_set(set, 0) < HOST_PIN_MAX &&
                      (o.host_class || pins_in_set(set, 1) < POLICY_PIN_MAX) && !window) begin
-          fail($sformatf("pin of %0h refused within the limits", o.page));
+          if (held_off(o.page)) count_held_off++;
+          else fail($sformatf("pin of %0h refused within the limits", o.page));
         end
       end
       default: fail("unknown status");
@@ -785,6 +800,7 @@ module tb_meta_cache;
       model_pin[p] = 0;
     end
     for (int m = 0; m < MSHRS; m++) mshr_live[m] = 0;
+    refused_page.delete();
   endtask
 
   task automatic unpin_all();
@@ -816,6 +832,7 @@ module tb_meta_cache;
     ready_q.delete();
     inflight_q.delete();
     park_retry.delete();
+    refused_page.delete();
     for (int m = 0; m < MSHRS; m++) begin
       park_mshr[m].delete();
       mshr_live[m] = 0;
@@ -1469,6 +1486,7 @@ module tb_meta_cache;
 
     $display("cycles %0d, retries %0d, pin refusals %0d, stage 3 pins %0d, pins turned away %0d, bad %0d",
              cycle, count_retry, count_pin_no, count_s3_pin, count_pin_refused, count_bad);
+    $display("pins refused beside a refused page %0d", count_held_off);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
