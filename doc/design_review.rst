@@ -424,3 +424,20 @@ Ports and structure
        the context a cycle ahead.
      - decompressor unit: every test, with the plan's bank assertion; ``make synth`` has
        not been run again on the rebuilt planner
+   * - P19
+     - Three migrations pin three ways of a set while host requests to sixteen other pages of
+       the set keep missing. A refused miss is retried only after an unpin, fill or
+       write-back wakes it, and its replay reaches the cache several cycles after new
+       requests, which take the freed way first. A clean way just filled was also taken by
+       the next miss before the requests waiting on it replayed, so they missed again. In
+       ``meta_pinned_set`` seed 18 a write to page 0x1609 was still refused 1,049 cycles
+       after a migration of its set ended, against the specified 1,024.
+     - unbounded wait
+     - The first host miss refused for want of a way reserves its set. Until a host lookup
+       finds the reserved page, other pages take no way of the set and pin none, and the
+       end of the reservation wakes the refused requests. The specified wait bound is now
+       that of the reserved page.
+     - top: ``meta_pinned_set`` seeds 18, 22, 23 and 25 and ``demote_evict_pressure`` seed
+       25 (the cache's wait assertion fired on each without the fix), and both tests at
+       seeds 1 to 50 in a sweep outside ``make test``; metadata cache unit: the random tests
+       (pins refused beside a refused page)

@@ -460,9 +460,16 @@ migration end in the block, and a policy offer is dropped.
 A request to another page of the set takes the fourth entry. While that entry waits for
 its own metadata read, the request waits and is retried in the same way. It also waits
 while the entry is dirty and every write-back buffer is in use, or while 16 metadata reads
-are in flight. Once a migration of the set has ended, a request that waits for the fourth
-entry gets its page's entry within 1,024 cycles, as long as every metadata read is
-answered within 256 cycles.
+are in flight.
+
+The first host request that finds no entry of its set to take reserves the set for its
+page, unless a page already holds the reservation. Until a host request finds the reserved
+page's entry in the cache, no other page takes an entry of that set or starts a migration
+in it. Such a request waits and is retried when the reservation ends, and a policy offer
+is dropped. The reservation also ends when the page's metadata read fails, and at INIT.
+Once a migration of the set has ended, the reserved page's entry is found within 1,024
+cycles, as long as every metadata read is answered within 256 cycles. Requests to other
+pages are served after it, in no fixed order.
 
 Commands
 --------

@@ -235,6 +235,13 @@ choice and the stage 3 response are in ``bic_meta_decide``, and the FLUSH walk o
 sets is in ``bic_meta_flush``. The victim choice of stage 2 masks the way that stage 3 pins
 in the same cycle when both work on one set, because that pin is not yet in the flops.
 
+A host miss that finds no way to take records its page in the reservation register of
+``bic_meta_decide`` when that register is free. While it is held, stage 2 refuses every
+other page an allocation or a pin in that set. A host hit on the page or a failed fill of
+it clears the register and sends a retry wake. Without the register a replay woken by an
+unpin or a fill reached stage 2 several cycles after newer requests, which took the freed
+way first, so the oldest miss of a contested set could wait without bound.
+
 Each hotness field also holds a written flag, which every host write hit sets (a replay
 that is not counted too, which also dirties the entry) and a fill or a migration commit
 clears. The entry RAM cannot be written in the cycle of a host hit, so
