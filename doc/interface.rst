@@ -174,13 +174,21 @@ The ordering contract is:
   request accepted in the same cycle as that access phase is judged with the old value.
 
 The block stalls AR, AW and W when it has no tag, read buffer space or write buffer space
-left. It has 64 read tags, 64 write tags, a read buffer of 128 beats reserved at
-acceptance and a write buffer of 128 beats. A read tag and its buffer space are released
+left. It has 64 read tags, 64 write tags, a read buffer of 128 beats and a write buffer of
+128 beats. A read takes its read buffer space at acceptance, from the 112 beats that are not
+kept for cold reads. A read tag and its buffer space are released
 when the last beat of the response has entered the R output queue, and a write tag when
 its B has entered the B output register, so while RREADY or BREADY is held low up to four
 more requests of each direction can be accepted than the tags alone would allow. A write
 burst longer than the free write buffer space takes at most one beat and then waits with
 WREADY low until space is released. Rejected requests use a tag but no buffer space.
+
+A read of at most 16 beats that finds a compressed page gives its buffer space back when it
+is queued for decoding, provided that every earlier open read of its ID was queued for
+decoding before it. It takes space again when its decoding starts, from any of the 128
+beats, so a cold read that waits for the decompressor or for space never holds AR. These
+are the only open reads without buffer space, and the other open reads never hold more
+than 128 beats.
 
 ``o_host_arready`` does not depend on the request presented with it, so one read can be
 accepted on AR while the read buffer has no room for it. That read waits inside the

@@ -76,6 +76,17 @@ decoder job per 1 KB block that the burst covers, from the block of ``line_lo`` 
 register stage adds the lengths of the earlier blocks before the job address is formed. At
 most eight cold reads are open between the sequencer and the end of their last job.
 
+Stage 3 also reports every cold read to the front end. A cold read of at most 16 beats
+gives its read buffer block back there when every older open read of its ID was queued
+before it, which ``bic_host_axi_order`` tracks with one chain bit per tag. The sequencer
+asks the front end for a block for the read at its head before it takes that read, and
+this request goes ahead of AR. AR never takes the top 16 beats of the buffer. The
+sequencer takes other blocks only while no read on AR waits for one, and takes the top 16
+beats whenever they are empty. This cannot deadlock, because every read that holds those
+16 beats has all older reads of its ID already started with space of their own, so it is
+decoded and answered in bounded time and the read at the head of the sequencer then gets
+them.
+
 Host jobs complete in the order they were issued, so every decoded line and completion of
 the host class belongs to the oldest open read. A line inside the read's line range enters
 a line queue, and a line outside it is dropped. The queue is a 1R1W RAM of 32 lines, the
@@ -174,6 +185,7 @@ Host AXI front end
 the write at the head of that queue. The write and read buffers (128 beats each) are
 handed out in aligned blocks of the next power of two at or above the beat count, from a
 free bitmap whose lowest and highest free block of every size are registered each cycle.
+The top 16 beats of the read buffer are kept for cold reads (see Cold reads).
 Blocks are freed out of order, so a parked request never blocks the others. Per-ID order
 is kept by linking each new tag to the youngest busy tag of the same ID at acceptance. Both
 halves take their free tag, this chain, the ID of each tag and the round-robin choice of the

@@ -104,6 +104,7 @@ module bic_host_order_formal
   err_rec_t                       err;
   logic         [      STATS-1:0] stat;
   logic         [       ID_W-1:0] id_of_tag;
+  logic                           space_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // host state
@@ -304,6 +305,12 @@ module bic_host_order_formal
       .i_cpl_tag         (cpl_tag),
       .i_cpl_zero        (cpl_valid && !i_cpl_write && i_cpl_resp == AXI_RESP_OKAY),
       .i_cpl_resp        (i_cpl_resp),
+      // the pipeline model serves every read from memory, so no read is cold
+      .i_cold_valid      (1'b0),
+      .i_cold_tag        ('0),
+      .i_space_valid     (1'b0),
+      .i_space_tag       ('0),
+      .o_space_ready     (space_ready),
       .i_wgrant_valid    (grant_valid),
       .i_wgrant_tag      (grant_tag),
       .i_next_write_valid(i_next_want),

@@ -21,7 +21,6 @@ import "DPI-C" function int cold_corrupt(int block, int kind, int unsigned seed)
 import "DPI-C" function int cold_corrupt_mask();
 import "DPI-C" function int cold_check_written(longint unsigned addr, int bytes);
 import "DPI-C" function void bm_load_cold(longint unsigned page, int cls, int unsigned loc);
-import "DPI-C" function int bm_page_tier(longint unsigned page);
 import "DPI-C" function int bm_page_corrupt(longint unsigned page);
 
 localparam int CORPUS_ZERO = 0;
@@ -39,9 +38,6 @@ localparam int CORRUPT_PAST_INPUT = 4;
 localparam int CORRUPT_SHORT = 5;
 localparam int CORRUPT_ENDS_WITH_MATCH = 6;
 
-localparam int TIER_ZERO = 0;
-localparam int TIER_HOT = 1;
-localparam int TIER_COLD = 2;
 localparam int CLASS_BYTES[5] = '{512, 1024, 1536, 2048, 3072};
 
 class bic_layout;

@@ -31,6 +31,7 @@ class host_txn;
   bit rejected;
   bit alloc_fail;
   bit stream_fail;
+  bit no_space;
   line_t expect_data[$];
   bit expect_known[$];
 
@@ -266,7 +267,9 @@ class host_agent;
     end
     reads_accepted++;
     if (trace) tb_note($sformatf("host accepts %s, expects %0d", txn.describe(), txn.expect_resp));
-    if (!txn.rejected) read_beats_accepted += txn.len + 1;
+    // a short read of a compressed page may wait for its decode without buffer space
+    txn.no_space = txn.rejected || (txn.len < COLD_SPACE_BEATS && bm_page_tier(txn.addr >> 12) == TIER_COLD);
+    if (!txn.no_space) read_beats_accepted += txn.len + 1;
     read_order[txn.id].push_back(txn);
     limit_check(reads_accepted > TAGS + RELEASED_EARLY, $sformatf("%0d reads accepted and unanswered",
                                                                   reads_accepted));
@@ -364,7 +367,7 @@ class host_agent;
       txn.done = 1;
       txn.done_cycle = cycle;
       reads_accepted--;
-      if (!txn.rejected) read_beats_accepted -= txn.len + 1;
+      if (!txn.no_space) read_beats_accepted -= txn.len + 1;
       reads_issued--;
       completed_reads++;
       pending--;

@@ -7,6 +7,12 @@ package bic_tb_pkg;
   localparam int TAGS = 64;
   localparam int BUFFER_BEATS = 128;
   localparam int RELEASED_EARLY = 4;
+  // a cold read of up to this many beats holds no read buffer space while it waits to be decoded
+  localparam int COLD_SPACE_BEATS = 16;
+
+  localparam int TIER_ZERO = 0;
+  localparam int TIER_HOT = 1;
+  localparam int TIER_COLD = 2;
 
   typedef bit [511:0] line_t;
   typedef bit [63:0] strobe_t;
@@ -171,6 +177,7 @@ package bic_tb_pkg;
   import "DPI-C" function int regs_header_value(string name);
   import "DPI-C" function int regs_apb_error(int addr);
   import "DPI-C" function void bm_sync_tier(longint unsigned page, int tier);
+  import "DPI-C" function int bm_page_tier(longint unsigned page);
 
   // shared state of one run
   longint cycle;

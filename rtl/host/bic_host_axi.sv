@@ -47,6 +47,11 @@ module bic_host_axi
     input  logic                           i_cpl_zero,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [ AXI_RESP_W-1:0] i_cpl_resp,
+    input  logic                           i_cold_valid,
+    input  logic         [     RTAG_W-1:0] i_cold_tag,
+    input  logic                           i_space_valid,
+    input  logic         [     RTAG_W-1:0] i_space_tag,
+    output logic                           o_space_ready,
     input  logic                           i_wgrant_valid,
     input  logic                           i_next_write_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -290,6 +295,11 @@ module bic_host_axi
       .i_cpl_valid   (rd_cpl_valid),
       .i_cpl_tag     (i_cpl_tag[RTAG_W-1:0]),
       .i_cpl_resp    (i_cpl_resp),
+      .i_cold_valid  (i_cold_valid),
+      .i_cold_tag    (i_cold_tag),
+      .i_space_valid (i_space_valid),
+      .i_space_tag   (i_space_tag),
+      .o_space_ready (o_space_ready),
       .i_rd_valid    (rd_valid),
       .i_rd_info     (i_rd_info),
       .i_rd_data     (i_rd_data),

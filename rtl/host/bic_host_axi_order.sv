@@ -21,6 +21,9 @@ module bic_host_axi_order #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               i_release,
     input  logic [INDEX_W-1:0] i_release_tag,
+    input  logic               i_cold,
+    input  logic [INDEX_W-1:0] i_cold_tag,
+    output logic               o_cold_chain,
     output logic [   ID_W-1:0] o_tag_id     [TAGS],
     output logic [   TAGS-1:0] o_busy,
     output logic [   TAGS-1:0] o_blocked
@@ -30,10 +33,13 @@ module bic_host_axi_order #(
   logic [   TAGS-1:0] blocked_r;
   logic [   TAGS-1:0] youngest_r;
   logic [   TAGS-1:0] follower_valid_r;
+  logic [   TAGS-1:0] chain_r;
+  logic [   TAGS-1:0] lead_chain_r;
   logic [INDEX_W-1:0] follower_r       [TAGS];
   logic [   ID_W-1:0] id_r             [TAGS];
   logic [   TAGS-1:0] leader;
   logic               new_blocked;
+  logic               new_chain;
   logic [INDEX_W-1:0] pointer_r;
   logic [   TAGS-1:0] pick_req;
   logic [   TAGS-1:0] pick_upper;
@@ -49,6 +55,11 @@ module bic_host_axi_order #(
       .o_valid(o_tag_avail),
       .o_index(o_new_tag)
   );
+
+  // A tag is in a cold chain once it is a cold read and every older busy tag of its ID is
+  // one as well, because those were all queued for decoding before it.
+  assign o_cold_chain = !blocked_r[i_cold_tag] || lead_chain_r[i_cold_tag];
+  assign new_chain = |(leader & chain_r) || (i_cold && o_cold_chain && leader[i_cold_tag]);
 
   // a new tag follows the youngest busy tag of its ID, unless that one is released now
   always_comb begin
@@ -67,6 +78,8 @@ module bic_host_axi_order #(
       blocked_r        <= '0;
       youngest_r       <= '0;
       follower_valid_r <= '0;
+      chain_r          <= '0;
+      lead_chain_r     <= '0;
     end else begin
       if (i_release) begin
         busy_r[i_release_tag] <= 1'b0;
@@ -85,6 +98,14 @@ module bic_host_axi_order #(
         blocked_r[o_new_tag]        <= new_blocked;
         youngest_r[o_new_tag]       <= 1'b1;
         follower_valid_r[o_new_tag] <= 1'b0;
+        chain_r[o_new_tag]          <= 1'b0;
+        lead_chain_r[o_new_tag]     <= new_chain;
+      end
+      if (i_cold && o_cold_chain) begin
+        chain_r[i_cold_tag] <= 1'b1;
+        if (follower_valid_r[i_cold_tag]) begin
+          lead_chain_r[follower_r[i_cold_tag]] <= 1'b1;
+        end
       end
     end
   end
@@ -145,6 +166,8 @@ module bic_host_axi_order #(
   int unsigned age_r[TAGS];
   int unsigned age_count_r;
   logic older_same_id;
+  logic [TAGS-1:0] cold_seen_r;
+  logic older_not_cold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,6 +175,29 @@ module bic_host_axi_order #(
     end else if (i_accept) begin
       age_r[o_new_tag] <= age_count_r;
       age_count_r <= age_count_r + 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cold_seen_r <= '0;
+    end else begin
+      if (i_accept) begin
+        cold_seen_r[o_new_tag] <= 1'b0;
+      end
+      if (i_cold) begin
+        cold_seen_r[i_cold_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    older_not_cold = 1'b0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (busy_r[tag] && !cold_seen_r[tag] && id_r[tag] == id_r[i_cold_tag] &&
+          age_r[tag] < age_r[i_cold_tag]) begin
+        older_not_cold = 1'b1;
+      end
     end
   end
 
@@ -174,6 +220,13 @@ module bic_host_axi_order #(
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> busy_r[i_release_tag])
   else $error("bic_host_axi_order: release of a free tag");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cold |->
+      busy_r[i_cold_tag] && !cold_seen_r[i_cold_tag])
+  else $error("bic_host_axi_order: cold decision for a free tag or twice for one tag");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cold && o_cold_chain |-> !older_not_cold)
+  else $error("bic_host_axi_order: cold chain behind an older tag that is not cold");
 `endif
 
 endmodule

@@ -29,6 +29,11 @@ module bic_host_axi_rd
     input  logic                           i_cpl_valid,
     input  logic         [     RTAG_W-1:0] i_cpl_tag,
     input  logic         [ AXI_RESP_W-1:0] i_cpl_resp,
+    input  logic                           i_cold_valid,
+    input  logic         [     RTAG_W-1:0] i_cold_tag,
+    input  logic                           i_space_valid,
+    input  logic         [     RTAG_W-1:0] i_space_tag,
+    output logic                           o_space_ready,
     input  logic                           i_rd_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the source is decoded by the parent and the last flag is implied by the length
@@ -92,6 +97,11 @@ module bic_host_axi_rd
   logic      [    BUF_IDX_W-1:0] block_base;
   logic                          accept;
   logic                          alloc_take;
+  logic                          cold_chain;
+  logic                          give_back;
+  logic                          late_valid;
+  logic                          late_grant;
+  logic      [    BUF_IDX_W-1:0] late_base;
 
   // response engine
   logic                          act_valid_r;
@@ -174,18 +184,31 @@ module bic_host_axi_rd
       .o_err      (o_acc_err)
   );
 
+  // A cold read that only cold reads of its ID are ahead of gives its block back, and takes
+  // one again when the cold unit starts it, from the reserve if nothing else is free.
+  assign give_back = i_cold_valid && cold_chain &&
+      32'(info_r[i_cold_tag].size_class) <= RESERVE_CLASS;
+  assign late_valid = i_space_valid && !info_r[i_space_tag].owns;
+  assign o_space_ready = info_r[i_space_tag].owns || late_grant;
+
   bic_host_axi_alloc #(
-      .FREES(1)
+      .FREES  (2),
+      .RESERVE(1'b1)
   ) u_alloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_request   (i_host_arvalid && !reject),
       .i_class     (size_class),
       .o_ready     (block_ready),
       .o_base      (block_base),
       .i_alloc     (alloc_take),
-      .i_free_valid(done && cur.info.owns),
-      .i_free_base (cur.info.base),
-      .i_free_class(cur.info.size_class),
+      .i_late_valid(late_valid),
+      .i_late_class(info_r[i_space_tag].size_class),
+      .o_late_grant(late_grant),
+      .o_late_base (late_base),
+      .i_free_valid({give_back, done && cur.info.owns}),
+      .i_free_base ({info_r[i_cold_tag].base, cur.info.base}),
+      .i_free_class({info_r[i_cold_tag].size_class, cur.info.size_class}),
       .o_empty     (buffer_empty)
   );
 
@@ -264,6 +287,9 @@ module bic_host_axi_rd
       .i_start_tag  (cur.tag),
       .i_release    (done),
       .i_release_tag(cur.tag),
+      .i_cold       (i_cold_valid),
+      .i_cold_tag   (i_cold_tag),
+      .o_cold_chain (cold_chain),
       .o_tag_id     (tag_id),
       .o_busy       (busy),
       .o_blocked    (blocked)
@@ -328,6 +354,13 @@ module bic_host_axi_rd
     end
     if (cold_end && i_rd_info.err) begin
       resp_r[rd_tag] <= AXI_RESP_SLVERR;
+    end
+    if (give_back) begin
+      info_r[i_cold_tag].owns <= 1'b0;
+    end
+    if (late_grant) begin
+      info_r[i_space_tag].base <= late_base;
+      info_r[i_space_tag].owns <= 1'b1;
     end
     if (accept) begin
       info_r[new_tag].base       <= reject ? '0 : block_base;
@@ -520,6 +553,19 @@ module bic_host_axi_rd
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ram_hole)
   else $error("bic_host_axi_rd: buffer slot valid outside any block");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cold_valid |->
+      busy[i_cold_tag] && info_r[i_cold_tag].owns && !arrived_r[i_cold_tag] && !nodata_r[i_cold_tag])
+  else $error("bic_host_axi_rd: cold decision for a tag without its block");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) give_back |-> (block_mask(
+      info_r[i_cold_tag].base, info_r[i_cold_tag].size_class
+  ) & slot_valid_r) == '0)
+  else $error("bic_host_axi_rd: block given back with data in it");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_space_valid |->
+      busy[i_space_tag] && !arrived_r[i_space_tag] && !started_r[i_space_tag])
+  else $error("bic_host_axi_rd: buffer space asked for a tag that is not a waiting cold read");
 `endif
 
 endmodule

@@ -78,8 +78,12 @@ module bic_host_axi_wr
 
   /* verilator lint_off UNUSEDSIGNAL */
   // used by assertions only, and the B pick already passes over blocked tags
+  // the write buffer keeps no reserve and writes are never cold
   logic                                              buffer_empty;
   logic       [   WRITE_TAGS-1:0]                    blocked;
+  logic                                              late_grant;
+  logic       [    BUF_IDX_W-1:0]                    late_base;
+  logic                                              cold_chain;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // tag table
@@ -211,10 +215,15 @@ module bic_host_axi_wr
   ) u_alloc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_request   (1'b0),
       .i_class     (size_class),
       .o_ready     (block_ready),
       .o_base      (block_base),
       .i_alloc     (alloc_take),
+      .i_late_valid(1'b0),
+      .i_late_class('0),
+      .o_late_grant(late_grant),
+      .o_late_base (late_base),
       .i_free_valid(free_valid),
       .i_free_base (free_base),
       .i_free_class(free_class),
@@ -387,6 +396,9 @@ module bic_host_axi_wr
       .i_start_tag  (b_tag),
       .i_release    (b_load),
       .i_release_tag(b_tag),
+      .i_cold       (1'b0),
+      .i_cold_tag   ('0),
+      .o_cold_chain (cold_chain),
       .o_tag_id     (tag_id),
       .o_busy       (busy),
       .o_blocked    (blocked)

@@ -27,6 +27,11 @@ module bic_host_cold
     input  dec_done_t i_done,
     output logic      o_credit,
 
+    // read buffer block of the request about to start
+    output logic              o_space_valid,
+    output logic [RTAG_W-1:0] o_space_tag,
+    input  logic              i_space_ready,
+
     // read buffer writes in cycles without a host memory beat
     input  logic                      i_port_busy,
     output logic                      o_beat_valid,
@@ -142,7 +147,7 @@ module bic_host_cold
 
   assign job_load = cur_valid_r && (!job_valid_r || i_job_ready);
   assign cur_last = cur_block_r == cur_block_hi_r;
-  assign fetch_take = fetch_valid_r && (!cur_valid_r || (job_load && cur_last));
+  assign fetch_take = fetch_valid_r && i_space_ready && (!cur_valid_r || (job_load && cur_last));
   assign tag_pop = tag_valid && (!fetch_valid_r || fetch_take) && (open_r < OPEN_W'(REQUESTS));
 
   always_ff @(posedge i_clk) begin
@@ -195,6 +200,9 @@ module bic_host_cold
       job_r.tag    <= {cur_block_r, cur_tag_r};
     end
   end
+
+  assign o_space_valid = fetch_valid_r;
+  assign o_space_tag = fetch_tag_r;
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;

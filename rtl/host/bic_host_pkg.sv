@@ -47,6 +47,10 @@ package bic_host_pkg;
   localparam int BLOCK_CLASSES = LINE_W + 1;
   localparam int BLOCK_CLASS_W = $clog2(BLOCK_CLASSES);
 
+  // top block of the read buffer, taken only by cold reads that gave their block back
+  localparam int RESERVE_CLASS = $clog2(BLOCK_BYTES / LINE_BYTES);
+  localparam logic [BUF_IDX_W-1:0] RESERVE_BASE = BUF_IDX_W'(BUF_BEATS - (1 << RESERVE_CLASS));
+
   typedef struct packed {
     logic [BUF_IDX_W-1:0]     base;
     logic [BLOCK_CLASS_W-1:0] size_class;

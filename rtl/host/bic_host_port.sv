@@ -140,6 +140,9 @@ module bic_host_port
   logic [LINE_W-1:0]          cold_line_hi;
   logic [PTR_W-1:0]           cold_loc;
   logic [BLOCKS_PER_PAGE-1:0][BLOCK_LEN_W-1:0] cold_len;
+  logic                       space_valid;
+  logic [RTAG_W-1:0]          space_tag;
+  logic                       space_ready;
   logic                       cold_done_valid;
   logic [RTAG_W-1:0]          cold_done_tag;
   logic                       cold_done_err;
@@ -203,6 +206,11 @@ module bic_host_port
     .i_cpl_tag     (cpl_tag),
     .i_cpl_zero    (cpl_zero),
     .i_cpl_resp    (cpl_resp),
+    .i_cold_valid  (cold_valid),
+    .i_cold_tag    (cold_tag),
+    .i_space_valid (space_valid),
+    .i_space_tag   (space_tag),
+    .o_space_ready (space_ready),
     .i_wgrant_valid(wgrant_valid),
     .i_wgrant_tag  (wgrant_tag),
     .i_next_write_valid(next_write_valid),
@@ -323,6 +331,9 @@ module bic_host_port
     .i_done_valid (i_dec_done_valid),
     .i_done       (i_dec_done),
     .o_credit     (o_dec_credit),
+    .o_space_valid(space_valid),
+    .o_space_tag  (space_tag),
+    .i_space_ready(space_ready),
     .i_port_busy  (host_beat),
     .o_beat_valid (cold_beat_valid),
     .o_beat_info  (cold_beat_info),
