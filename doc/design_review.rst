@@ -409,9 +409,17 @@ Ports and structure
        want of a block, and hot traffic reached 34% of port bandwidth without any migration
        and 29 to 32% with a write parked on a policy promotion.
      - target missed
-     - None yet. Reserving a cold read's buffer space when its decode job is admitted,
-       not at acceptance, would leave the buffer to hot reads while cold reads wait.
-     - top: ``parked_migration_throughput`` (first phase, fails)
+     - A cold read of at most 16 beats whose older open reads of its ID are all queued for
+       decoding gives its block back at the decision and takes one again when the cold
+       sequencer starts it. The top 16 beats are kept for such reads, which take other
+       blocks only while no read on AR waits for one. On seeds 1 to 8 the hot rate of the
+       first phase is 87 to 96% (35 to 41% before) and 45 to 92% without the parked write
+       (31 to 42% before). Hot responses can still pause for up to 654 cycles without the
+       parked write, while a cold read of 16 beats waits on AR for a free aligned block before
+       it is known to be cold.
+     - top: ``parked_migration_throughput`` (first phase, seeds 1, 4 and 6 in the test list,
+       1 to 8 run), ``cold_hot_same_id`` (hot and cold reads of one ID), ``cold_latency`` and
+       its variants
    * - P18
      - The window planner filled the window run after run, each run waiting for the fill,
        bank set and port of the one before, after the context choice. The path from one
