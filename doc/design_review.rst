@@ -413,7 +413,7 @@ Ports and structure
        decoding gives its block back at the decision and takes one again when the cold
        sequencer starts it. The top 16 beats are kept for such reads, which take other
        blocks only while no read on AR waits for one. On seeds 1 to 8 the hot rate of the
-       first phase is 87 to 96% (35 to 41% before) and 45 to 92% without the parked write
+       first phase is 87 to 96% (33 to 41% before) and 45 to 92% without the parked write
        (31 to 42% before). Hot responses can still pause for up to 654 cycles without the
        parked write, while a cold read of 16 beats waits on AR for a free aligned block before
        it is known to be cold.
