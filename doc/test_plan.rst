@@ -122,6 +122,12 @@ image check.
      - a 16-beat cold read followed on one ID by hot, zero and cold reads, accepted back to
        back, answered in acceptance order; random same-ID mixes on one and two IDs
      - 
+   * - ``cold_buffer_full``
+     - a 16-beat cold read followed on its ID by hot reads of 64, 32 and 16 beats that fill
+       the read buffer space open to new reads, and a hot read of another ID that waits on
+       AR; the cold read still gets space for its decode, and every read is answered in
+       order with OKAY
+     - P17
    * - ``cold_stream_error`` (two seeds)
      - each corruption (offset before the block start, match past 1,024 output bytes,
        literal run past 1,024 output bytes, literal run past the input, output short of
@@ -1033,6 +1039,10 @@ not marked required are printed as reported.
    * - ``bic_host_axi.read_waits_for_write``
      - yes
      - a read of the page of such a write is taken on AR and waits for the write
+   * - ``bic_host_axi_alloc.reserve_while_ar_waits``
+     - no
+     - a cold read takes its block from the top 16 beats of the read buffer while a read on
+       AR waits for a block
    * - ``bic_host_pipe.backlog_tag_reused``
      - yes
      - a request waits at the head of the intake queue with a tag whose error record still

@@ -15,6 +15,7 @@
     case (name)
       "cold_read_corpus": cold_read_corpus();
       "cold_hot_same_id": cold_hot_same_id();
+      "cold_buffer_full": cold_buffer_full();
       "cold_stream_error": cold_stream_error();
       "cold_random": cold_random(0);
       "cold_random_promote": cold_random(1);
@@ -144,6 +145,45 @@
   endtask
 
   // same-ID reads of cold, hot and zero pages, with responses checked in acceptance order per ID
+  // Two cold reads keep the decompressor busy. A 16-beat cold read behind them is followed on its ID by hot reads
+  // of 64, 32 and 16 beats, which fill the read buffer space that new reads may take, and by a hot read of another
+  // ID that then waits on AR. The cold reads must still get space for their decode, and every read must be
+  // answered in order.
+  task automatic cold_buffer_full();
+    longint unsigned hot[$];
+    cold_start(1024, 64, 48);
+    preload_corpora(100, 1);
+    for (int page = 10; page < 14; page++) begin
+      void'(cold_pack_corpus(CORPUS_TEXT, page));
+      env.write_image(page, 0);
+      hot.push_back(page);
+    end
+    quiet_knobs();
+    for (int round = 0; round < 16 && !stop_requested; round++) begin
+      host_txn txns[$];
+      host_txn ahead[$];
+      int unsigned id = round % 4;
+      for (int k = 1; k <= 2; k++)
+        ahead.push_back(make_read(line_addr(cold_pages[(round + k) % cold_pages.size()], 16 * k), 15, BURST_INCR,
+                                  7 + k));
+      foreach (ahead[i]) host.submit(ahead[i]);
+      txns.push_back(make_read(line_addr(cold_pages[round % cold_pages.size()], 16 * (round % 4)), 15, BURST_INCR,
+                               id));
+      txns.push_back(make_read(line_addr(hot[0], 0), 63, BURST_INCR, id));
+      txns.push_back(make_read(line_addr(hot[1], 0), 31, BURST_INCR, id));
+      txns.push_back(make_read(line_addr(hot[2], 16), 15, BURST_INCR, id));
+      txns.push_back(make_read(line_addr(hot[3], round), 0, BURST_INCR, id + 4));
+      foreach (txns[i]) host.submit(txns[i]);
+      foreach (txns[i]) wait_txn(txns[i]);
+      foreach (ahead[i]) wait_txn(ahead[i]);
+      foreach (ahead[i]) check_txn_resp(ahead[i], RESP_OKAY, "cold read ahead of a full buffer");
+      foreach (txns[i]) check_txn_resp(txns[i], RESP_OKAY, "read with the buffer full");
+      for (int i = 1; i < 4; i++)
+        if (txns[i].first_cycle <= txns[i-1].done_cycle)
+          tb_error($sformatf("round %0d: read %0d of id %0d started before the read ahead of it ended", round, i, id));
+    end
+  endtask
+
   task automatic cold_hot_same_id();
     longint unsigned pages[3][$];
     cold_start(1024, 64, 48);

@@ -236,6 +236,10 @@ module bic_host_axi_alloc
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_late_valid && reserve_empty |-> o_late_grant)
   else $error("bic_host_axi_alloc: late request refused with the reserve empty");
+
+  // a cold read takes the reserve while a read on AR waits for a block
+  reserve_while_ar_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_late_grant && !late_shared && i_request && !ar_ready);
 `endif
 
 endmodule
