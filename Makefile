@@ -126,19 +126,25 @@ gl:
 	grep -q "^GL PASS" $(GL_DIR)/gl.log
 
 # Layout goes unit by unit, because the block is far past the 40,000 cells at which the
-# stock flow takes a block whole. The host port, metadata cache, allocator, policy unit and
-# both LZ4 units are each past 40,000 cells and need reduced parameters or their own
-# sub-units, which the design does not offer yet, so they are not in the default list.
-PNR_UNITS ?= bic_csr bic_mig_copy bic_migrate bic_mem_port
+# stock flow takes a block whole. Each row of syn/pnr_units.txt names a layout, the module it
+# is made of, its core utilization and the parameters it is built with, and a unit past
+# 40,000 cells is laid out by its sub-units.
+PNR_TABLE := syn/pnr_units.txt
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_TABLE))
 PNR_DIR := $(abspath $(BUILD)/pnr)
 
 # every unit is laid out even when one fails, then the report fails on any miss
 pnr:
 	status=0; \
 	for unit in $(PNR_UNITS); do \
-	  args="-C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR)/$$unit DESIGN_NAME=$$unit"; \
-	  $(MAKE) $$args && \
-	  $(MAKE) $$args run RUN_SCRIPT=$(abspath scripts/pnr_corners.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
+	  row=$$(awk -v unit=$$unit '$$1 == unit' $(PNR_TABLE)); \
+	  if [[ -z $$row ]]; then echo "pnr: no row for $$unit in $(PNR_TABLE)"; status=1; continue; fi; \
+	  read -r _ module utilization params <<< "$$row"; \
+	  args=(-C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR)/$$unit \
+	    DESIGN_NAME=$$module DESIGN_NICKNAME=$$unit CORE_UTILIZATION=$$utilization \
+	    "VERILOG_TOP_PARAMS=$${params//=/ }"); \
+	  $(MAKE) "$${args[@]}" && \
+	  $(MAKE) "$${args[@]}" run RUN_SCRIPT=$(abspath scripts/pnr_corners.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
 	done; \
 	bash scripts/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) && exit $$status
 

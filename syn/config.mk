@@ -33,10 +33,6 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The memory port has 7,544 port bits, more than the die edge of 40,000 cells holds at the
-# default spacing of two tracks, so pins go one track apart.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
 export GDS_ALLOW_EMPTY = fake.*
 
 # empty, so the flow skips full-adder extraction and its platform adder map
