@@ -20,7 +20,7 @@ metric() {
   echo "$value"
 }
 
-printf '%-14s %8s %10s %9s %9s %9s %9s %5s %9s %s\n' unit cells "area um2" "WC setup" "WC hold" \
+printf '%-20s %8s %10s %9s %9s %9s %9s %5s %9s %s\n' unit cells "area um2" "WC setup" "WC hold" \
   "BC setup" "BC hold" DRC unrouted verdict
 for unit in "$@"; do
   logs=$root/$unit/logs/asap7/$unit/base
@@ -53,7 +53,7 @@ for unit in "$@"; do
     verdict=FAIL
     status=1
   fi
-  printf '%-14s %8d %10.1f %9s %9s %9s %9s %5d %9d %s\n' "$unit" "$cells" "$area" "${figure[WC setup]}" \
+  printf '%-20s %8d %10.1f %9s %9s %9s %9s %5d %9d %s\n' "$unit" "$cells" "$area" "${figure[WC setup]}" \
     "${figure[WC hold]}" "${figure[BC setup]}" "${figure[BC hold]}" "$drc" "${figure[unrouted]}" "$verdict"
   unset figure
 done
