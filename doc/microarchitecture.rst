@@ -826,6 +826,258 @@ same macros). The other bits stay in flops because INIT clears every valid bit a
 the walks read the valid and dirty bits of a set in stage 1 to choose their steps, and a
 pin is set from stage 3 in the same cycle as stage 2 writes its own set.
 
+Layout
+------
+
+``make pnr`` lays out the block unit by unit in the stock OpenROAD flow for ASAP7, from
+``syn/config.mk`` and ``syn/constraint.sdc``, because the flow takes a block whole only up
+to about 40,000 cells. Each layout is a row of ``syn/pnr_units.txt``, which gives its name,
+module, core utilization and module parameters. The parameters are passed to the flow as
+``VERILOG_TOP_PARAMS`` and are those of the instance in the block. A unit past 40,000 cells
+is laid out by its sub-units, and the logic of the unit's own module around them is not laid
+out. After routing, ``scripts/pnr_corners.tcl`` times each layout at WC and BC and counts
+unrouted nets, and ``scripts/pnr_report.sh`` prints one line per layout.
+
+The input and output delays are given from the clock pin of one flop of the layout
+(``-reference_pin``), because the flops that drive and capture the ports in the neighbouring
+unit sit at the leaves of the same clock tree. Before CTS the clock is ideal and the ports
+see the clock edge. Timed against the bare edge after CTS, an input that goes straight to a
+flop or macro pin misses hold by the whole insertion delay of the tree. This stopped the
+copy unit in CTS, because the write data of its promotion buffer comes straight from
+``i_dec_line`` and the macros have a hold time of 50 ps. Their write clock arrives 105 ps
+(BC) and 165 ps (WC) after the edge at 40 % utilization and 258 ps (WC) at 20 %, and hold
+repair reached the flow's buffer limit at 1,012 buffers with -102.8 ps left. With the
+ports referred to a flop, CTS of the copy unit inserts 229 hold buffers and meets hold.
+
+A unit with many port bits for its cells is bound by its pins. Its utilization is lowered
+until the die edge holds no more than about 8 port bits per micron, the density at which the
+register block routed. At 40 % the 7,544 port bits of the memory port did not fit on the
+die edge, and the copy unit (2,463 port bits on 3,295 cells) failed global routing with
+3,559 overflows around its pins and macros. A unit whose area is mostly macros is laid out
+at 20 %, at which the copy unit routed.
+
+The table gives the layouts with the cells, port bits and area (macros included) of the
+flow's synthesis of each module alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Parameters
+     - Cells
+     - Port bits
+     - Area (um2)
+     - Utilization (%)
+   * - ``bic_csr``
+     - none
+     - 20,585
+     - 2,690
+     - 2,783
+     - 40
+   * - ``bic_mig_copy``
+     - none
+     - 3,295
+     - 2,463
+     - 1,403
+     - 20
+   * - ``bic_migrate``
+     - none
+     - 20,102
+     - 2,570
+     - 2,470
+     - 40
+   * - ``bic_mem_port``
+     - none
+     - 40,546
+     - 7,544
+     - 5,502
+     - 10
+   * - ``bic_lz4_dec_fetch_host``
+     - ``INPUT_SLOTS=2``, ``QUEUE_DEPTH=4``, ``PROMO=0``
+     - 2,178
+     - 1,245
+     - 2,145
+     - 20
+   * - ``bic_lz4_dec_fetch_promo``
+     - ``INPUT_SLOTS=1``, ``QUEUE_DEPTH=4``, ``SRC=6``, ``PROMO=1``
+     - 1,634
+     - 1,245
+     - 1,222
+     - 20
+   * - ``bic_lz4_dec_plan``
+     - ``QUEUE_DEPTH=16``
+     - 4,519
+     - 2,068
+     - 640
+     - 15
+   * - ``bic_lz4_dec_parse``
+     - none
+     - 24,832
+     - 1,217
+     - 2,822
+     - 40
+   * - ``bic_lz4_dec_runq``
+     - ``DEPTH=16``
+     - 29,449
+     - 1,342
+     - 3,822
+     - 40
+   * - ``bic_lz4_dec_out``
+     - none
+     - 8,954
+     - 853
+     - 1,236
+     - 40
+   * - ``bic_host_axi_rd``
+     - ``ID_W=8``
+     - 36,721
+     - 2,185
+     - 6,986
+     - 40
+   * - ``bic_host_axi_wr``
+     - ``ID_W=8``
+     - 37,413
+     - 2,373
+     - 7,468
+     - 40
+   * - ``bic_host_cold``
+     - ``LINE_CREDITS=32``
+     - 4,324
+     - 1,242
+     - 3,118
+     - 20
+   * - ``bic_hazard_slots``
+     - none
+     - 7,407
+     - 1,416
+     - 1,104
+     - 40
+   * - ``bic_host_pipe_decide``
+     - ``DISPATCH_DEPTH=8``
+     - 4,324
+     - 1,881
+     - 596
+     - 17
+   * - ``bic_host_pipe_load``
+     - ``DISPATCH_DEPTH=8``
+     - 1,325
+     - 527
+     - 154
+     - 40
+   * - ``bic_host_pipe_log``
+     - none
+     - 6,946
+     - 164
+     - 879
+     - 40
+   * - ``bic_meta_decide``
+     - none
+     - 2,992
+     - 1,379
+     - 361
+     - 19
+   * - ``bic_meta_fill``
+     - none
+     - 14,862
+     - 1,611
+     - 1,923
+     - 40
+   * - ``bic_meta_mshr``
+     - none
+     - 5,574
+     - 1,167
+     - 760
+     - 40
+   * - ``bic_meta_wb``
+     - none
+     - 20,984
+     - 1,862
+     - 2,835
+     - 40
+   * - ``bic_meta_flush``
+     - none
+     - 149
+     - 35
+     - 20
+     - 40
+   * - ``bic_alloc_pool``
+     - none
+     - 9,519
+     - 1,490
+     - 1,161
+     - 40
+   * - ``bic_policy_scan``
+     - none
+     - 3,829
+     - 699
+     - 486
+     - 40
+   * - ``bic_lz4_enc_fetch``
+     - none
+     - 1,764
+     - 1,245
+     - 220
+     - 14
+   * - ``bic_lz4_enc_buf``
+     - ``PORTS=3``
+     - 3,482
+     - 2,076
+     - 3,302
+     - 20
+   * - ``bic_lz4_enc_hash``
+     - none
+     - 36,878
+     - 785
+     - 6,461
+     - 40
+   * - ``bic_lz4_enc_match``
+     - none
+     - 15,849
+     - 1,387
+     - 1,578
+     - 40
+   * - ``bic_lz4_enc_emit``
+     - none
+     - 24,148
+     - 838
+     - 2,534
+     - 40
+   * - ``bic_lz4_enc_stage``
+     - none
+     - 6,355
+     - 773
+     - 3,112
+     - 20
+   * - ``bic_lz4_enc_seqq``
+     - none
+     - 6,557
+     - 189
+     - 792
+     - 40
+
+Four sub-units are past 40,000 cells and have no parameter that sets a count, so
+``make pnr`` cannot take them yet. A layout at a reduced size needs one of their counts (for
+example the tags of the hazard table or the sets of the metadata store) made a parameter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Unit
+     - Cells
+   * - ``bic_lz4_dec_exec``
+     - LZ4 decompressor
+     - 48,717
+   * - ``bic_hazard_table``
+     - host port
+     - 74,722
+   * - ``bic_meta_store``
+     - metadata cache
+     - 59,995
+   * - ``bic_policy_cand``
+     - policy unit
+     - 75,305
+
 Cold tier connections
 ---------------------
 
