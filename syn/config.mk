@@ -32,7 +32,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-
 export GDS_ALLOW_EMPTY = fake.*
 
 # empty, so the flow skips full-adder extraction and its platform adder map
