@@ -1055,6 +1055,29 @@ flow's synthesis of each module alone.
      - 792
      - 40
 
+The copy unit was laid out by ``make pnr`` on the tree that added the port timing from a
+flop. It met every check, as shown below. The other layouts of the table have not been run
+on that timing (the register block met every check with the ports timed against the bare
+edge).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cells
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router DRC
+     - Unrouted nets
+   * - ``bic_mig_copy``
+     - 5,890
+     - 1,779.5
+     - 1,560.3 / 1,729.7
+     - 34.6 / 9.3
+     - 0
+     - 0
+
 Four sub-units are past 40,000 cells and have no parameter that sets a count, so
 ``make pnr`` cannot take them yet. A layout at a reduced size needs one of their counts (for
 example the tags of the hazard table or the sets of the metadata store) made a parameter.
