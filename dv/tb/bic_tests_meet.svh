@@ -883,6 +883,9 @@
       end
       for (int i = 0; i < 40; i++) host.submit(random_txn(30, 6, 50, 3));
       env.wait_cycles($urandom_range(60, 0));
+      // the extent writes come in bursts, so wait for one to be outstanding
+      for (int waited = 0; mem.writes_outstanding == 0 && waited < 2000; waited++)
+        @(posedge env.host_vif.clk);
       tb_note($sformatf("round %0d: reset with %0d host requests pending, %0d memory writes outstanding", round,
                         host.pending, mem.writes_outstanding));
       if (mem.writes_outstanding > 0) meet_cover.sample(MEET_RESET_DEMOTION);

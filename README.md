@@ -234,19 +234,20 @@ when their line is gone, and rows whose line moved follow it.
   start-up, the rate per block is 12.41 to 14.22. The cold read target is met on every
   corpus.
 - The seed sweep of the cold, migration, demotion, reset and stress tests, outside CI, ran
-  seeds 1 to 16 of 66 tests and seeds 17 to 27 of 69 tests on earlier trees, seeds 28 to 45
-  of 76 tests (and 50 runs of seed 46) on the tree before the metadata set reservation and
-  the read buffer change, and seed 50 of 81 tests (and 18 runs of seed 49) on the tree
-  with the reservation and without the read buffer change. Seeds 47 and 48, and the rest
-  of 46 and 49, were not run. Every failure was traced: the first phase of
-  `parked_migration_throughput` (fixed by the read buffer change, design review P17), the
-  metadata cache's wait assertion on 7 seeds of `meta_pinned_set` and
-  `demote_evict_pressure` (fixed by the set reservation, P19, and now in the test list),
-  `meta_pinned_set` seed 40, whose own check of three frames written at once saw two
-  before the reservation and passes with it, and one wall-clock time-out under load
-  (`demote_limits` seed 42), which passed when run alone. The test's check of three
-  frames at once asks for more than the specification promises and has no margin on the
-  seeds that pass.
+  each seed from 1 to 50 once, on several trees: seeds 1 to 27 on earlier trees, seeds 28
+  to 45 (and part of 46) of 76 tests on the tree before the metadata set reservation and
+  the read buffer change, seed 50 (and part of 49) of 81 tests on the tree with the
+  reservation only, and the rest of seeds 46 to 49 of 81 tests on this tree. Every failure
+  was traced: the first phase of `parked_migration_throughput` (fixed by the read buffer
+  change, design review P17), the metadata cache's wait assertion on 7 seeds of
+  `meta_pinned_set` and `demote_evict_pressure` (fixed by the set reservation, P19, and
+  now in the test list), `meta_pinned_set` seed 40, whose own check of three frames
+  written at once saw two before the reservation and passes with it, one wall-clock
+  time-out under load (`demote_limits` seed 42), which passed when run alone, and
+  `reset_mid_demotion` seed 48, whose reset fell where no extent write was outstanding
+  (the test now waits for one). The check of three frames at once in `meta_pinned_set`
+  asks for more than the specification promises and has no margin on the seeds that
+  pass.
 - Cold reads of more than 16 beats, and cold reads behind an open read of their ID that is
   not queued for decoding, hold their read buffer block from acceptance until their decode
   ends (design review P17). A 16-beat cold read waits on AR for a free aligned block before
