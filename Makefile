@@ -110,6 +110,10 @@ synth-timing: flow-home
 GL_NETLIST ?= $(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_TIMEOUT ?= 7200
+# a waveform for tracing an X, for example GL_DUMP_SCOPE=u_top.u_host
+# GL_ARGS="+gl_dump=build/gl/x.fst +gl_dump_from=880 +gl_dump_to=920 -fst"
+GL_DUMP_SCOPE ?=
+GL_ARGS ?=
 GL_DIR := $(BUILD)/gl
 GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
   dv/tests/cases/corpus_gen.c
@@ -120,10 +124,12 @@ gl: flow-home
 	$(CC) -O2 -std=gnu11 -Wall -Wextra -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
 	  -Idv/tests/cases -o $(GL_DIR)/bic_gl_gen dv/gl/bic_gl_gen.c $(GL_MODEL) -llz4 -lm
 	$(GL_DIR)/bic_gl_gen $(GL_DIR)/files
-	iverilog -g2012 -o $(GL_DIR)/bic_gl.vvp -s bic_gl_tb dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
+	iverilog -g2012 $(if $(GL_DUMP_SCOPE),-DGL_DUMP_SCOPE=$(GL_DUMP_SCOPE)) -o $(GL_DIR)/bic_gl.vvp -s bic_gl_tb \
+	  dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
 	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(GL_DIR)/compile.log 2>&1 || \
 	  { tail -20 $(GL_DIR)/compile.log; exit 1; }
-	timeout $(GL_TIMEOUT) vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files | tee $(GL_DIR)/gl.log
+	timeout $(GL_TIMEOUT) stdbuf -oL vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files $(GL_ARGS) | \
+	  tee $(GL_DIR)/gl.log
 	grep -q "^GL PASS" $(GL_DIR)/gl.log
 
 # Layout goes unit by unit, because the block is far past the 40,000 cells at which the

@@ -227,6 +227,31 @@ module bic_gl_tb;
     cycle <= cycle + 1;
   end
 
+  // waveform of one scope over a window of cycles, for tracing an X back to its source
+`ifndef GL_DUMP_SCOPE
+`define GL_DUMP_SCOPE u_top
+`endif
+  initial begin
+    string dump_file;
+    int dump_from;
+    int dump_to;
+
+    if ($value$plusargs("gl_dump=%s", dump_file)) begin
+      if (!$value$plusargs("gl_dump_from=%d", dump_from)) dump_from = 0;
+      if (!$value$plusargs("gl_dump_to=%d", dump_to)) dump_to = 0;
+      wait (cycle >= dump_from);
+      $dumpfile(dump_file);
+      $dumpvars(0, `GL_DUMP_SCOPE);
+      $display("dump from cycle %0d to %s", cycle, dump_file);
+      if (dump_to > dump_from) begin
+        wait (cycle >= dump_to);
+        $dumpflush;
+        $display("GL STOP: dump window ended at cycle %0d", cycle);
+        $finish;
+      end
+    end
+  end
+
   // DRAM model: reads answered in order after a fixed latency, writes applied as their beats arrive
   logic [DATA_W-1:0] dram[DRAM_LINES];
   logic [MEM_ID_W-1:0] ar_id[QUEUE_DEPTH];
