@@ -296,11 +296,14 @@ module bic_host_axi_rd
   );
 
   // engine state
+  // sel_r loads only a picked tag. An idle pick names a tag that may never have been
+  // accepted, and its unwritten fields reach done and the buffer frees in the netlist.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_valid_r <= 1'b0;
       act_pos_r   <= '0;
       sel_valid_r <= 1'b0;
+      sel_r       <= '0;
     end else begin
       if (!act_valid_r && (take_sel || start_bypass)) begin
         act_valid_r <= !done;
@@ -310,6 +313,9 @@ module bic_host_axi_rd
         act_pos_r   <= act_pos_r + 1'b1;
       end
       sel_valid_r <= pick_valid;
+      if (pick_valid) begin
+        sel_r <= tag_burst(pick_tag);
+      end
     end
   end
 
@@ -317,7 +323,6 @@ module bic_host_axi_rd
     if (!act_valid_r) begin
       act_r <= cur;
     end
-    sel_r <= tag_burst(pick_tag);
   end
 
   // tag flags
@@ -550,6 +555,9 @@ module bic_host_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |->
       busy[i_cpl_tag] && !nodata_r[i_cpl_tag] && !arrived_r[i_cpl_tag])
   else $error("bic_host_axi_rd: completion of a tag not waiting for one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> busy[pick_tag])
+  else $error("bic_host_axi_rd: burst picked for a tag that is not in use");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ram_hole)
   else $error("bic_host_axi_rd: buffer slot valid outside any block");
