@@ -1,6 +1,8 @@
 module bic_hazard_table
   import bic_pkg::*;
 #(
+    parameter int ENTRIES = TAGS,
+    parameter int INDEX_W = $clog2(ENTRIES),
     parameter int PARK_PORTS = 2,
     parameter int DONE_PORTS = 3
 ) (
@@ -15,30 +17,30 @@ module bic_hazard_table
     output logic                  o_load_stop,
 
     // stage 1 compare
-    input  logic              i_cmp_valid,
-    input  logic [ TAG_W-1:0] i_cmp_tag,
-    input  logic              i_cmp_write,
-    input  logic [PAGE_W-1:0] i_cmp_page,
-    input  logic [LINE_W-1:0] i_cmp_line_lo,
-    input  logic [LINE_W-1:0] i_cmp_line_hi,
-    input  logic [ SEQ_W-1:0] i_cmp_seq,
-    output logic [  TAGS-1:0] o_cmp_conflict,
-    output logic [  TAGS-1:0] o_cmp_page_eq,
+    input  logic               i_cmp_valid,
+    input  logic [INDEX_W-1:0] i_cmp_tag,
+    input  logic               i_cmp_write,
+    input  logic [ PAGE_W-1:0] i_cmp_page,
+    input  logic [ LINE_W-1:0] i_cmp_line_lo,
+    input  logic [ LINE_W-1:0] i_cmp_line_hi,
+    input  logic [  SEQ_W-1:0] i_cmp_seq,
+    output logic [ENTRIES-1:0] o_cmp_conflict,
+    output logic [ENTRIES-1:0] o_cmp_page_eq,
 
     // stage 2 choice among the registered conflicts
-    input  logic [ TAGS-1:0] i_s2_conflict,
-    output logic             o_s2_conflict_any,
-    output logic [TAG_W-1:0] o_s2_conflict_tag,
+    input  logic [ENTRIES-1:0] i_s2_conflict,
+    output logic               o_s2_conflict_any,
+    output logic [INDEX_W-1:0] o_s2_conflict_tag,
 
     // parking, one port per deciding stage
-    input logic [PARK_PORTS-1:0]            i_park_valid,
-    input logic [PARK_PORTS-1:0][TAG_W-1:0] i_park_tag,
-    input logic [PARK_PORTS-1:0][      1:0] i_park_kind,
-    input logic [PARK_PORTS-1:0][TAG_W-1:0] i_park_index,
+    input logic [PARK_PORTS-1:0]              i_park_valid,
+    input logic [PARK_PORTS-1:0][INDEX_W-1:0] i_park_tag,
+    input logic [PARK_PORTS-1:0][        1:0] i_park_kind,
+    input logic [PARK_PORTS-1:0][INDEX_W-1:0] i_park_index,
 
     // access done
-    input logic [DONE_PORTS-1:0]            i_done_valid,
-    input logic [DONE_PORTS-1:0][TAG_W-1:0] i_done_tag,
+    input logic [DONE_PORTS-1:0]              i_done_valid,
+    input logic [DONE_PORTS-1:0][INDEX_W-1:0] i_done_tag,
 
     // wake events
     input logic                    i_fill_valid,
@@ -51,30 +53,30 @@ module bic_hazard_table
     input logic                    i_retry_wake,
 
     // replay pick
-    output logic                    o_replay_valid,
-    output logic       [ TAG_W-1:0] o_replay_tag,
-    output logic       [PAGE_W-1:0] o_replay_page,
-    output logic       [LINE_W-1:0] o_replay_line_lo,
-    output logic       [LINE_W-1:0] o_replay_line_hi,
-    output logic       [ SEQ_W-1:0] o_replay_seq,
-    output logic                    o_replay_err,
-    output err_cause_e              o_replay_cause,
-    input  logic                    i_replay_take,
+    output logic                     o_replay_valid,
+    output logic       [INDEX_W-1:0] o_replay_tag,
+    output logic       [ PAGE_W-1:0] o_replay_page,
+    output logic       [ LINE_W-1:0] o_replay_line_lo,
+    output logic       [ LINE_W-1:0] o_replay_line_hi,
+    output logic       [  SEQ_W-1:0] o_replay_seq,
+    output logic                     o_replay_err,
+    output err_cause_e               o_replay_cause,
+    input  logic                     i_replay_take,
 
     // request fields by tag, read a cycle after the tag and kept until it is loaded again
-    input  logic              i_look_valid,
-    input  logic [ TAG_W-1:0] i_look_tag,
-    output logic [PAGE_W-1:0] o_look_page,
-    output logic [LINE_W-1:0] o_look_line_lo,
+    input  logic               i_look_valid,
+    input  logic [INDEX_W-1:0] i_look_tag,
+    output logic [ PAGE_W-1:0] o_look_page,
+    output logic [ LINE_W-1:0] o_look_line_lo,
 
     // entry state
-    output logic [TAGS-1:0] o_busy,
-    output logic [TAGS-1:0] o_issued,
-    output logic [TAGS-1:0] o_unissue
+    output logic [ENTRIES-1:0] o_busy,
+    output logic [ENTRIES-1:0] o_issued,
+    output logic [ENTRIES-1:0] o_unissue
 );
 
   localparam int GROUP = 8;
-  localparam int GROUPS = TAGS / GROUP;
+  localparam int GROUPS = ENTRIES / GROUP;
   localparam int GROUP_W = $clog2(GROUP);
   localparam int GROUPS_W = $clog2(GROUPS);
   localparam int RETRY_HISTORY = 3;
@@ -101,30 +103,30 @@ module bic_hazard_table
     PARK_RETRY = 2'd3
   } park_kind_e;
 
-  entry_state_e state_r[TAGS];
+  entry_state_e state_r[ENTRIES];
   logic pick_valid_r;
-  logic [TAG_W-1:0] pick_tag_r;
-  logic [PAGE_W-1:0] page_r[TAGS];
-  logic [LINE_W-1:0] line_lo_r[TAGS];
-  logic [LINE_W-1:0] line_hi_r[TAGS];
-  logic [SEQ_W-1:0] seq_r[TAGS];
-  park_kind_e kind_r[TAGS];
-  logic [TAG_W-1:0] index_r[TAGS];
-  logic [TAGS-1:0] err_r;
-  err_cause_e cause_r[TAGS];
+  logic [INDEX_W-1:0] pick_tag_r;
+  logic [PAGE_W-1:0] page_r[ENTRIES];
+  logic [LINE_W-1:0] line_lo_r[ENTRIES];
+  logic [LINE_W-1:0] line_hi_r[ENTRIES];
+  logic [SEQ_W-1:0] seq_r[ENTRIES];
+  park_kind_e kind_r[ENTRIES];
+  logic [INDEX_W-1:0] index_r[ENTRIES];
+  logic [ENTRIES-1:0] err_r;
+  err_cause_e cause_r[ENTRIES];
   logic [SEQ_W-1:0] seq_next_r;
   logic [RETRY_HISTORY-1:0] retry_history_r;
   logic retry_recent;
-  logic [TAGS-1:0] done_vector;
-  logic [TAGS-1:0] load_vector;
-  logic [TAGS-1:0] take_vector;
-  logic [PARK_PORTS-1:0][TAGS-1:0] park_vector;
+  logic [ENTRIES-1:0] done_vector;
+  logic [ENTRIES-1:0] load_vector;
+  logic [ENTRIES-1:0] take_vector;
+  logic [PARK_PORTS-1:0][ENTRIES-1:0] park_vector;
   logic [PARK_PORTS-1:0] park_fires;
   logic [PARK_PORTS-1:0] park_fail;
   err_cause_e [PARK_PORTS-1:0] park_cause;
   logic wake_fail_fill;
   logic wake_fail_slot;
-  logic [TAGS-1:0] aged;
+  logic [ENTRIES-1:0] aged;
   logic load_stop_r;
 
   // a earlier than b in acceptance order; at most half the sequence space is live
@@ -194,33 +196,33 @@ module bic_hazard_table
 
   // stage 1 compare
   always_comb begin
-    for (int e = 0; e < TAGS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       logic overlap;
       logic direction;
       overlap = line_lo_r[e] <= i_cmp_line_hi && i_cmp_line_lo <= line_hi_r[e];
-      direction = (e >= READ_TAGS) || i_cmp_write;
+      direction = (e >= ENTRIES / 2) || i_cmp_write;
       o_cmp_page_eq[e] = state_r[e] != ENTRY_FREE && page_r[e] == i_cmp_page;
       o_cmp_conflict[e] = i_cmp_valid && o_cmp_page_eq[e] && overlap && direction &&
-          older(seq_r[e], i_cmp_seq) && i_cmp_tag != TAG_W'(e);
+          older(seq_r[e], i_cmp_seq) && i_cmp_tag != INDEX_W'(e);
     end
   end
 
   // stage 2 park target; one that finishes in this cycle wakes the request through the park
   always_comb begin
-    logic [TAGS-1:0] live_conflict;
+    logic [ENTRIES-1:0] live_conflict;
     live_conflict = i_s2_conflict & o_busy;
     o_s2_conflict_any = |live_conflict;
     o_s2_conflict_tag = '0;
-    for (int e = TAGS - 1; e >= 0; e--) begin
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (live_conflict[e]) begin
-        o_s2_conflict_tag = TAG_W'(e);
+        o_s2_conflict_tag = INDEX_W'(e);
       end
     end
   end
 
   // entries
   generate
-    for (genvar e = 0; e < TAGS; e++) begin : gen_entry
+    for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry
       logic wake;
       logic park;
       logic [PARK_PORTS-1:0] park_port;
@@ -316,7 +318,7 @@ module bic_hazard_table
   // subtracted, so the stop comes 24,577 to 28,672 loads behind, and one more load can
   // follow in the cycle of the registered stop.
   always_comb begin
-    for (int e = 0; e < TAGS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       aged[e] = state_r[e] != ENTRY_FREE &&
           AGE_W'(seq_next_r[SEQ_W-1-:AGE_W] - seq_r[e][SEQ_W-1-:AGE_W]) >= AGE_LIMIT;
     end
@@ -333,7 +335,7 @@ module bic_hazard_table
   assign o_load_stop = load_stop_r;
 
   // replay pick, first stage: oldest ready entry of each group of eight
-  logic [TAGS-1:0] eligible;
+  logic [ENTRIES-1:0] eligible;
   logic [GROUPS-1:0] group_valid_r;
   logic [GROUPS-1:0][GROUP_W-1:0] group_index_r;
   logic [GROUPS-1:0][SEQ_W-1:0] group_seq_r;
@@ -342,8 +344,8 @@ module bic_hazard_table
   logic [GROUPS-1:0][SEQ_W-1:0] group_seq_nxt;
 
   always_comb begin
-    for (int e = 0; e < TAGS; e++) begin
-      eligible[e] = state_r[e] == ENTRY_READY && !(pick_valid_r && pick_tag_r == TAG_W'(e));
+    for (int e = 0; e < ENTRIES; e++) begin
+      eligible[e] = state_r[e] == ENTRY_READY && !(pick_valid_r && pick_tag_r == INDEX_W'(e));
     end
   end
 
@@ -388,13 +390,13 @@ module bic_hazard_table
 
   // second stage: oldest group winner that is still eligible
   logic final_valid;
-  logic [TAG_W-1:0] final_tag;
+  logic [INDEX_W-1:0] final_tag;
   logic [SEQ_W-1:0] final_seq;
   logic [SEQ_W-1:0] pick_seq_r;
 
   always_comb begin
     logic [GROUPS-1:0] level_valid;
-    logic [GROUPS-1:0][TAG_W-1:0] level_tag;
+    logic [GROUPS-1:0][INDEX_W-1:0] level_tag;
     logic [GROUPS-1:0][SEQ_W-1:0] level_seq;
     for (int g = 0; g < GROUPS; g++) begin
       level_tag[g]   = {GROUPS_W'(g), group_index_r[g]};
@@ -455,7 +457,7 @@ module bic_hazard_table
 
   bic_ram_1r1w #(
       .WIDTH($bits(fields_t)),
-      .DEPTH(TAGS)
+      .DEPTH(ENTRIES)
   ) u_replay_fields (
       .i_clk  (i_clk),
       .i_re   (pick_load),
@@ -469,7 +471,7 @@ module bic_hazard_table
 
   bic_ram_1r1w #(
       .WIDTH($bits(fields_t)),
-      .DEPTH(TAGS)
+      .DEPTH(ENTRIES)
   ) u_look_fields (
       .i_clk  (i_clk),
       .i_re   (i_look_valid),
@@ -494,21 +496,21 @@ module bic_hazard_table
   assign o_replay_cause   = cause_r[pick_tag_r];
 
 `ifndef SYNTHESIS
-  logic [TAG_W:0] live_count;
+  logic [INDEX_W:0] live_count;
   always_comb begin
     live_count = '0;
-    for (int e = 0; e < TAGS; e++) begin
-      live_count = live_count + (TAG_W + 1)'(o_busy[e]);
+    for (int e = 0; e < ENTRIES; e++) begin
+      live_count = live_count + (INDEX_W + 1)'(o_busy[e]);
     end
   end
 
   // a parked entry waits on a live, older tag
-  logic [TAGS-1:0] parked_on_free;
-  logic [TAGS-1:0] parked_on_younger;
+  logic [ENTRIES-1:0] parked_on_free;
+  logic [ENTRIES-1:0] parked_on_younger;
   always_comb begin
-    for (int e = 0; e < TAGS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       parked_on_free[e] = state_r[e] == ENTRY_PARKED && kind_r[e] == PARK_TAG &&
-          (state_r[index_r[e]] == ENTRY_FREE || index_r[e] == TAG_W'(e));
+          (state_r[index_r[e]] == ENTRY_FREE || index_r[e] == INDEX_W'(e));
       parked_on_younger[e] = state_r[e] == ENTRY_PARKED && kind_r[e] == PARK_TAG &&
           !older(seq_r[index_r[e]], seq_r[e]);
     end
@@ -566,14 +568,14 @@ module bic_hazard_table
     end
   endgenerate
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_count <= (TAG_W + 1)'(TAGS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_count <= (INDEX_W + 1)'(ENTRIES))
   else $error("bic_hazard_table: live count beyond the tag space");
 
   // every live entry stays within half the sequence space of the next load
   localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1 << (SEQ_W - 1));
-  logic [TAGS-1:0] lapped;
+  logic [ENTRIES-1:0] lapped;
   always_comb begin
-    for (int e = 0; e < TAGS; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       lapped[e] = state_r[e] != ENTRY_FREE && SEQ_W'(seq_next_r - seq_r[e]) >= SEQ_HALF;
     end
   end
