@@ -1,7 +1,9 @@
 module bic_policy_cand
   import bic_pkg::*;
   import bic_policy_pkg::*;
-(
+#(
+    parameter int ENTRIES = CAND_SLOTS
+) (
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_clear,
@@ -24,11 +26,11 @@ module bic_policy_cand
   localparam int OFFER_W = $clog2(OFFER_MAX + 1);
 
   // table
-  logic   [   CAND_SLOTS-1:0]                  valid_r;
-  logic   [   CAND_SLOTS-1:0]                  queued_r;
-  logic   [   CAND_SLOTS-1:0][     PAGE_W-1:0] page_r;
-  logic   [   CAND_SLOTS-1:0][      HOT_W-1:0] count_r;
-  logic   [   CAND_SLOTS-1:0][CROSS_SEQ_W-1:0] seq_r;
+  logic   [      ENTRIES-1:0]                  valid_r;
+  logic   [      ENTRIES-1:0]                  queued_r;
+  logic   [      ENTRIES-1:0][     PAGE_W-1:0] page_r;
+  logic   [      ENTRIES-1:0][      HOT_W-1:0] count_r;
+  logic   [      ENTRIES-1:0][CROSS_SEQ_W-1:0] seq_r;
 
   // hint queue
   /* verilator lint_off UNUSEDSIGNAL */  // the queue itself drops a hint when full
@@ -43,7 +45,7 @@ module bic_policy_cand
   logic                                        check_valid_r;
   logic   [       PAGE_W-1:0]                  check_page_r;
   logic   [        HOT_W-1:0]                  check_count_r;
-  logic   [   CAND_SLOTS-1:0]                  check_match;
+  logic   [      ENTRIES-1:0]                  check_match;
   logic                                        check_hit;
   logic   [       CAND_W-1:0]                  check_slot;
   logic                                        check_queued;
@@ -93,10 +95,10 @@ module bic_policy_cand
   logic                                        table_write;
   logic   [       CAND_W-1:0]                  table_slot;
 
-  function automatic logic [CAND_W-1:0] encode(input logic [CAND_SLOTS-1:0] onehot);
+  function automatic logic [CAND_W-1:0] encode(input logic [ENTRIES-1:0] onehot);
     logic [CAND_W-1:0] index;
     index = '0;
-    for (int s = 0; s < CAND_SLOTS; s++) begin
+    for (int s = 0; s < ENTRIES; s++) begin
       if (onehot[s]) begin
         index = index | CAND_W'(s);
       end
@@ -140,7 +142,7 @@ module bic_policy_cand
 
   // duplicate check against the table and the pages held by the engine
   always_comb begin
-    for (int s = 0; s < CAND_SLOTS; s++) begin
+    for (int s = 0; s < ENTRIES; s++) begin
       check_match[s] = valid_r[s] && (page_r[s] == check_page_r);
     end
   end
@@ -249,7 +251,9 @@ module bic_policy_cand
     end
   end
 
-  bic_policy_min u_min (
+  bic_policy_min #(
+      .ENTRIES(ENTRIES)
+  ) u_min (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (i_clear),
@@ -326,11 +330,11 @@ module bic_policy_cand
   assign o_idle = (hint_count == '0) && !check_valid_r && !write_valid_r;
 
 `ifndef SYNTHESIS
-  logic [CAND_SLOTS-1:0] dup_match;
-  logic                  in_flight;
+  logic [ENTRIES-1:0] dup_match;
+  logic               in_flight;
 
   always_comb begin
-    for (int s = 0; s < CAND_SLOTS; s++) begin
+    for (int s = 0; s < ENTRIES; s++) begin
       dup_match[s] = valid_r[s] && (page_r[s] == write_page_r) && (CAND_W'(s) != write_slot);
     end
   end

@@ -1,24 +1,26 @@
 module bic_policy_min
   import bic_pkg::*;
   import bic_policy_pkg::*;
-(
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_clear,
-    input  logic [CAND_SLOTS-1:0]            i_slot_valid,
-    input  logic [CAND_SLOTS-1:0][HOT_W-1:0] i_slot_count,
-    input  logic                             i_write,
-    input  logic [    CAND_W-1:0]            i_write_slot,
-    output logic                             o_result_valid,
-    output logic [    CAND_W-1:0]            o_result_slot
+#(
+    parameter int ENTRIES = CAND_SLOTS
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_clear,
+    input  logic [ENTRIES-1:0]            i_slot_valid,
+    input  logic [ENTRIES-1:0][HOT_W-1:0] i_slot_count,
+    input  logic                          i_write,
+    input  logic [ CAND_W-1:0]            i_write_slot,
+    output logic                          o_result_valid,
+    output logic [ CAND_W-1:0]            o_result_slot
 );
 
-  localparam int STAGE1_NODES = CAND_SLOTS / 8;
+  localparam int STAGE1_NODES = ENTRIES / 8;
   localparam int STAGE2_NODES = STAGE1_NODES / 8;
   localparam int WARM_W = 2;
   localparam logic [WARM_W-1:0] WARM_DONE = WARM_W'(3);
 
-  min_node_t [  CAND_SLOTS-1:0] leaf;
+  min_node_t [     ENTRIES-1:0] leaf;
   min_node_t [STAGE1_NODES-1:0] stage1_nxt;
   min_node_t [STAGE1_NODES-1:0] stage1_r;
   min_node_t [STAGE2_NODES-1:0] stage2_nxt;
@@ -53,7 +55,7 @@ module bic_policy_min
 
   // leaves, free slots first
   always_comb begin
-    for (int s = 0; s < CAND_SLOTS; s++) begin
+    for (int s = 0; s < ENTRIES; s++) begin
       leaf[s].slot = CAND_W'(s);
       leaf[s].key.valid = i_slot_valid[s];
       leaf[s].key.count = i_slot_valid[s] ? i_slot_count[s] : '0;
@@ -89,7 +91,12 @@ module bic_policy_min
     for (int n = 0; n < STAGE2_NODES; n++) begin
       masked[n] = mask_node(stage2_r[n], last_write_r, last_write_slot_r);
     end
-    result_nxt = min_pick(min_pick(masked[0], masked[1]), min_pick(masked[2], masked[3]));
+    for (int width = STAGE2_NODES / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) begin
+        masked[n] = min_pick(masked[2*n], masked[2*n+1]);
+      end
+    end
+    result_nxt = masked[0];
   end
 
   always_ff @(posedge i_clk) begin
