@@ -1,26 +1,28 @@
 module bic_meta_hot
   import bic_pkg::*;
 #(
+    parameter int SETS = META_SETS,
+    parameter int INDEX_W = $clog2(SETS),
     parameter int FIELD_W = HOT_W + EPOCH_W + 1
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic                              i_rd_valid,
-    input  logic [    SET_W-1:0]              i_rd_set,
-    input  logic [    SET_W-1:0]              i_set,
+    input  logic [  INDEX_W-1:0]              i_rd_set,
+    input  logic [  INDEX_W-1:0]              i_set,
     output logic [META_WAYS-1:0][FIELD_W-1:0] o_row,
     input  logic                              i_wr_valid,
-    input  logic [    SET_W-1:0]              i_wr_set,
+    input  logic [  INDEX_W-1:0]              i_wr_set,
     input  logic [META_WAYS-1:0][FIELD_W-1:0] i_wr_row
 );
 
   localparam int ROW_W = META_WAYS * FIELD_W;
 
   logic                              write_valid_r;
-  logic [    SET_W-1:0]              write_set_r;
+  logic [  INDEX_W-1:0]              write_set_r;
   logic [META_WAYS-1:0][FIELD_W-1:0] write_row_r;
   logic                              last_valid_r;
-  logic [    SET_W-1:0]              last_set_r;
+  logic [  INDEX_W-1:0]              last_set_r;
   logic [META_WAYS-1:0][FIELD_W-1:0] last_row_r;
   logic [    ROW_W-1:0]              ram_row;
 
@@ -44,7 +46,7 @@ module bic_meta_hot
 
   bic_ram_1r1w #(
       .WIDTH(ROW_W),
-      .DEPTH(META_SETS)
+      .DEPTH(SETS)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (i_rd_valid),

@@ -1,6 +1,8 @@
 module bic_meta_store
   import bic_pkg::*;
 #(
+    parameter int SETS = META_SETS,
+    parameter int INDEX_W = $clog2(SETS),
     parameter int FIELD_W = HOT_W + EPOCH_W + 1
 ) (
     input logic i_clk,
@@ -11,7 +13,7 @@ module bic_meta_store
     input  logic                  i_s1_read,
     input  logic                  i_s1_fill,
     input  logic                  i_fill_live,
-    input  logic [     SET_W-1:0] i_s1_set,
+    input  logic [   INDEX_W-1:0] i_s1_set,
     input  logic [     WAY_W-1:0] i_fill_way,
     input  logic                  i_fill_bad,
     input  logic [META_TAG_W-1:0] i_fill_tag,
@@ -19,7 +21,7 @@ module bic_meta_store
     output logic [ META_WAYS-1:0] o_bad,
 
     // stage 2: entries, hotness fields and set state
-    input  logic [    SET_W-1:0]              i_s2_set,
+    input  logic [  INDEX_W-1:0]              i_s2_set,
     input  logic                              i_s2_read,
     input  logic [META_WAYS-1:0]              i_entry_write,
     input  logic [  ENTRY_W-1:0]              i_entry_wdata,
@@ -38,21 +40,21 @@ module bic_meta_store
     input  logic [META_WAYS-1:0]              i_next_pin_host,
 
     // stage 3 pin
-    input logic             i_pin_apply,
-    input logic [SET_W-1:0] i_pin_set,
-    input logic [WAY_W-1:0] i_pin_way,
-    input logic             i_pin_host,
+    input logic               i_pin_apply,
+    input logic [INDEX_W-1:0] i_pin_set,
+    input logic [  WAY_W-1:0] i_pin_way,
+    input logic               i_pin_host,
 
-    input  logic [    SET_W-1:0] i_flush_set,
+    input  logic [  INDEX_W-1:0] i_flush_set,
     output logic [META_WAYS-1:0] o_flush_dirty
 );
 
   localparam int TAG_WORD_W = META_TAG_W + 1;
 
-  logic [META_WAYS-1:0] valid_r   [META_SETS];
-  logic [META_WAYS-1:0] dirty_r   [META_SETS];
-  logic [META_WAYS-1:0] pin_r     [META_SETS];
-  logic [META_WAYS-1:0] pin_host_r[META_SETS];
+  logic [META_WAYS-1:0] valid_r   [SETS];
+  logic [META_WAYS-1:0] dirty_r   [SETS];
+  logic [META_WAYS-1:0] pin_r     [SETS];
+  logic [META_WAYS-1:0] pin_host_r[SETS];
 
   // tag RAMs with the bad flag of the entry, written only by a fill
   for (genvar w = 0; w < META_WAYS; w++) begin : g_tag
@@ -64,7 +66,7 @@ module bic_meta_store
 
     bic_ram_1p #(
         .WIDTH(TAG_WORD_W),
-        .DEPTH(META_SETS)
+        .DEPTH(SETS)
     ) u_tag (
         .i_clk  (i_clk),
         .i_en   (enable),
@@ -79,6 +81,7 @@ module bic_meta_store
   end
 
   bic_meta_hot #(
+      .SETS   (SETS),
       .FIELD_W(FIELD_W)
   ) u_hot (
       .i_clk     (i_clk),
@@ -99,7 +102,7 @@ module bic_meta_store
 
     bic_ram_1p #(
         .WIDTH(ENTRY_W),
-        .DEPTH(META_SETS)
+        .DEPTH(SETS)
     ) u_entry (
         .i_clk  (i_clk),
         .i_en   (enable),
@@ -113,7 +116,7 @@ module bic_meta_store
   // set state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
-      for (int s = 0; s < META_SETS; s++) begin
+      for (int s = 0; s < SETS; s++) begin
         valid_r[s] <= '0;
         dirty_r[s] <= '0;
         pin_r[s] <= '0;
