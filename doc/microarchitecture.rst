@@ -1094,28 +1094,49 @@ edge).
      - 0
      - 0
 
-Four sub-units are past 40,000 cells and have no parameter that sets a count, so
-``make pnr`` cannot take them yet. A layout at a reduced size needs one of their counts (for
-example the tags of the hazard table or the sets of the metadata store) made a parameter.
+Four sub-units are past 40,000 cells. Three of them have a count parameter whose default is
+the size in the block, so they can be laid out at a reduced count. The cells are those of
+``make synth`` of the module alone, at the default and at the reduced count. The RAM
+wrappers place a RAM below 4,096 bits in flops, which limits how far a count can usefully
+be reduced. At 32 entries the two field copies of the hazard table are flops (about 8,650
+cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
 
 .. list-table::
    :header-rows: 1
 
    * - Sub-unit
      - Unit
+     - Parameter
      - Cells
-   * - ``bic_lz4_dec_exec``
-     - LZ4 decompressor
-     - 48,717
+     - Reduced count
+     - Cells at reduced count
    * - ``bic_hazard_table``
      - host port
+     - ``ENTRIES`` (128)
      - 74,722
+     - 32
+     - 35,745
    * - ``bic_meta_store``
      - metadata cache
+     - ``SETS`` (512)
      - 59,995
+     - 256
+     - 29,593
    * - ``bic_policy_cand``
      - policy unit
+     - ``ENTRIES`` (256)
      - 75,305
+     - 64
+     - 21,168
+
+Each count must be a power of two. The hazard table needs at least 16 entries, so that an
+entry index holds a miss or slot number, and the candidate table at least 64, because its
+minimum search reduces by eight twice. Slot numbers of the candidate table and the tags of
+the metadata store keep the widths of the full-size block.
+
+The executor of the decompressor (``bic_lz4_dec_exec``, 48,717 cells) has no such count.
+Its 16 lanes and its 16 history banks per read port are set by the 16-byte window, and its
+four runs and two read ports by the plan of the decompressor package.
 
 Cold tier connections
 ---------------------
