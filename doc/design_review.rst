@@ -378,7 +378,9 @@ Ports and structure
        setup phase that carries out of the low word gave a 48-bit value 2^32 too high.
      - wrong value
      - The high bits latched at the access phase are taken from the setup phase as well.
-     - not tested; a carry out of the low word needs 2^32 events
+     - top: ``stat_hi_carry`` (counter 0 preset a few counts short of a carry out of its
+       low word, with the carry falling in the setup and in the access phase of
+       ``STAT_LO`` reads)
    * - P15
      - Host hot traffic keeps one lookup in stage 1 every cycle while the scanner wants a
        demotion. The cleaning walk stepped only in cycles without a lookup, so the entry of
@@ -431,9 +433,9 @@ Ports and structure
        derives the reach, source banks and port need of the four heads in parallel, splits
        the matches over the two ports by trying the eight assignments in a fixed order, and chooses
        the context a cycle ahead.
-     - decompressor unit: every test, with the plan's bank assertion; ``make synth`` of
-       the decompressor alone (+779.7 ps at the planner, +641.5 ps for the unit) and of the
-       whole block (+673.1 ps, the worst of the block)
+     - decompressor unit: every test, with the window planner's bank assertion;
+       ``make synth`` of the decompressor alone (+779.7 ps at the planner, +641.5 ps for the
+       unit) and of the whole block (+673.1 ps, the worst of the block)
    * - P19
      - Three migrations pin three ways of a set while host requests to sixteen other pages of
        the set keep missing. A refused miss is retried only after an unpin, fill or
@@ -447,7 +449,8 @@ Ports and structure
        finds the reserved page, other pages take no way of the set and pin none, and the
        end of the reservation wakes the refused requests. The specified wait bound is now
        that of the reserved page.
-     - top: ``meta_pinned_set`` seeds 18, 22, 23 and 25 and ``demote_evict_pressure`` seed
-       25 (the cache's wait assertion fired on each without the fix), and both tests at
-       seeds 1 to 50 in a sweep outside ``make test``; metadata cache unit: the random tests
-       (pins refused beside a refused page)
+     - top: ``meta_pinned_set`` seeds 18, 22, 23, 25, 30, 36 and 38 and
+       ``demote_evict_pressure`` seeds 25, 31, 34, 36 and 37 (the cache's wait assertion
+       fired on each without the fix), and both tests at seeds 1 to 50 in a seed sweep
+       outside CI; metadata cache unit: the random tests (pins refused beside a refused
+       page)
