@@ -68,7 +68,7 @@ Top-level tests
        ``frame_exhaust``
    * - metadata cache
      - ``meta_miss_many``, ``meta_writeback``, ``meta_fill_error``, ``meta_invalid``,
-       ``epoch_stamp``, ``meta_pinned_set`` (two seeds: in each of two rounds, two policy
+       ``epoch_stamp``, ``meta_pinned_set`` (ten seeds: in each of two rounds, two policy
        promotions, two write-triggered promotions and four zero-page fills in one set with
        their frame writes slowed by 400 cycles, beside 600 requests to twelve zero and four
        hot pages of the set; eight fills, at least four promotions, at least three frames
@@ -86,13 +86,21 @@ Top-level tests
    * - reset
      - ``reset_mid_traffic``, ``reset_first_cycle`` (three seeds)
    * - targets
-     - ``perf_latency``, ``perf_hot_random``, ``perf_hot_large``, ``perf_write_tags_full``
+     - ``perf_latency``, ``perf_write_queue``, ``perf_hot_random``, ``perf_hot_large``,
+       ``perf_write_tags_full``
    * - migrations
      - ``demote_write_race`` (its metadata never reaches DRAM, so the scanner finds no page
        to demote), ``mig_race`` (two seeds: 32 pages written back, demoted while the host
        reads and writes them, then promoted by the policy and by writes; at least one
        demotion, one abandoned demotion and one promotion, every line read back, ownership
        after FLUSH)
+
+The added latency of a hot access is counted from acceptance to its first R beat or its B,
+less the 26 cycles of the DRAM model. ``perf_latency`` sends single-beat reads and then
+writes to four cached hot pages, one at a time, and ``perf_write_queue`` sends groups of
+four single-beat writes to distinct lines, two to four cycles apart, so that several are
+accepted before the first is granted. Both print the worst and mean added latency and fail
+above 6 cycles.
 
 ``perf_write_tags_full`` runs random single-beat hot reads and writes over 256 cached pages
 with AR and W kept busy and BREADY high on 5% of cycles, so every write tag stays busy and
@@ -714,6 +722,14 @@ Every test reads every line back against the model and ends with the ownership c
        count up by exactly the demotions; pages with counts of 1, 2 and 3 under a threshold
        of 2: the first two groups cold, the third hot
      - 
+   * - ``demote_repin`` (two seeds)
+     - 1,500 single-beat writes at random gaps, of zeros to 20 all-zero pages and of data
+       to 4 sparse pages, while the scanner demotes them, so the all-zero pages flip between
+       zero pages and frames and are offered again from DRAM lines that the cleaning walk
+       has not written back. Every write is OKAY. Once the writes stop, the demotions must
+       number at least twice the pages and every all-zero page must end as a zero page.
+       The pages are then written back to hot.
+     - P6
    * - ``demote_enc_rate``
      - 18 sparse, text and pointer pages demoted back to back: the gap between the frame
        reads of blocks 2 and 3 of each page is the time of one block, and 1,024 bytes over
@@ -1005,51 +1021,8 @@ Code between ```ifndef SYNTHESIS`` and its ```endif`` is left out, because it is
 only for simulation to check the design. Every other exclusion is a range of
 lines in ``dv/coverage/exclusions.txt`` with its reason beside it.
 
-The figures below were measured with ``make coverage`` over the 146 runs of the top-level
-test list, with every test that is not a listed known issue passing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Folder
-     - Lines
-     - Branches
-   * - ``rtl/alloc``
-     - 98.4% (120 of 122)
-     - 95.3% (225 of 236)
-   * - ``rtl/common``
-     - 100.0% (88 of 88)
-     - 100.0% (298 of 298)
-   * - ``rtl/csr``
-     - 97.6% (122 of 125)
-     - 96.0% (119 of 124)
-   * - ``rtl/host``
-     - 98.8% (329 of 333)
-     - 98.6% (428 of 434)
-   * - ``rtl/lz4dec``
-     - 93.5% (115 of 123)
-     - 98.2% (163 of 166)
-   * - ``rtl/lz4enc``
-     - 99.3% (151 of 152)
-     - 99.5% (207 of 208)
-   * - ``rtl/mem``
-     - 100.0% (37 of 37)
-     - 99.1% (105 of 106)
-   * - ``rtl/meta``
-     - 95.9% (117 of 122)
-     - 99.3% (139 of 140)
-   * - ``rtl/migrate``
-     - 91.7% (664 of 724)
-     - 94.2% (699 of 742)
-   * - ``rtl/policy``
-     - 100.0% (87 of 87)
-     - 100.0% (84 of 84)
-   * - total
-     - 95.7% (1,830 of 1,913)
-     - 97.2% (2,467 of 2,538)
-
-The points missed in ``rtl/migrate`` and ``rtl/lz4dec`` are not sorted by cause.
-The unit testbenches are not counted.
+The figures of the last ``make coverage`` run are given in the README, under Measured
+results. The points it missed have not been sorted by cause.
 
 Cover points
 ~~~~~~~~~~~~
