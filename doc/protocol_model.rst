@@ -185,7 +185,8 @@ What the models leave out
 Rules for the specification
 ---------------------------
 
-The plan left the following open. The models check them as written here.
+The following rules were settled in writing the models, which check them
+as written here.
 
 1. A request that conflicts with several older requests parks on any one of
    them. The choice is free, because the replay repeats the hazard check.
