@@ -1126,9 +1126,9 @@ not marked required are printed as reported.
        beside a granted one in flight, a read during a demotion, ENABLE cleared during a
        demotion and during a policy promotion, the fatal state during a fill, a statistics
        clear in a counting cycle, reset with an extent write outstanding, and a write to a
-       page under a policy promotion answered with an error (not reached so far). Each test
-       except ``policy_refused_write`` also fails by itself when its meeting did not occur
-       often enough.
+       page under a policy promotion answered with an error (not reached on seeds 1 to 5).
+       Each test except ``policy_refused_write`` also fails by itself when its meeting did
+       not occur often enough.
 
 The corner bins are sampled as follows.
 
