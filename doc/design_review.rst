@@ -142,7 +142,7 @@ Budgets
      - target missed
      - A 2 KB ping-pong block buffer and hash valid bits in flops.
      - compressor unit: input rate over back-to-back pages of each corpus and of dense
-       sequences, checked at 8.0 bytes per cycle; top: ``demote_enc_rate``
+       sequences, checked against 8 bytes per cycle; top: ``demote_enc_rate``
    * - B3
      - A raw block starting at extent byte 300 covers 17 beats and can never fit a 16-beat
        input slot, and a 3 KB extent at 0xA00 crosses a DRAM 4 KB boundary.
