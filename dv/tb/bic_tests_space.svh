@@ -207,7 +207,7 @@
     longint stall;
     hot_window(start, stop, rate, stall);
     $display("MEASURE %-44s %8.2f cycles (reported only)", {what, ", longest wait"}, real'(wait_cycles));
-    $display("MEASURE %-44s %8.2f %% (reported only)", {what, ", hot rate"}, 100.0 * rate);
+    $display("MEASURE %-44s %8.2f %% (at least 50)", {what, ", hot rate"}, 100.0 * rate);
     $display("MEASURE %-44s %8.2f cycles (at most 1000)", {what, ", hot stall"}, real'(stall));
     if (stall > 1000 || rate < 0.5)
       tb_error($sformatf("%s: hot traffic stalled for %0d cycles, %0.1f%% of port bandwidth over %0d cycles", what,
