@@ -124,12 +124,17 @@ gl: flow-home
 	$(CC) -O2 -std=gnu11 -Wall -Wextra -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
 	  -Idv/tests/cases -o $(GL_DIR)/bic_gl_gen dv/gl/bic_gl_gen.c $(GL_MODEL) -llz4 -lm
 	$(GL_DIR)/bic_gl_gen $(GL_DIR)/files
+	start=$$(date +%s); \
 	iverilog -g2012 $(if $(GL_DUMP_SCOPE),-DGL_DUMP_SCOPE=$(GL_DUMP_SCOPE)) -o $(GL_DIR)/bic_gl.vvp -s bic_gl_tb \
 	  dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
 	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(GL_DIR)/compile.log 2>&1 || \
-	  { tail -20 $(GL_DIR)/compile.log; exit 1; }
+	  { tail -20 $(GL_DIR)/compile.log; exit 1; }; \
+	echo "gl: $$(iverilog -V 2>&1 | head -1), compiled in $$(( $$(date +%s) - start )) s"
+	start=$$(date +%s); status=0; \
 	timeout $(GL_TIMEOUT) stdbuf -oL vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files $(GL_ARGS) | \
-	  tee $(GL_DIR)/gl.log
+	  tee $(GL_DIR)/gl.log || status=$$?; \
+	echo "gl: $$(vvp -V 2>&1 | head -1), $$(( $$(date +%s) - start )) s wall, exit status $$status" | \
+	  tee -a $(GL_DIR)/gl.log
 	grep -q "^GL PASS" $(GL_DIR)/gl.log
 
 # Layout goes unit by unit, because the block is far past the 40,000 cells at which the

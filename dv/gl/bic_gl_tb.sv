@@ -553,10 +553,12 @@ module bic_gl_tb;
     logic [7:0] len;
     logic [47:0] addr;
     int start;
+    int op_errors;
 
     for (int op = 0; op < OP_DEPTH; op++) begin
       {kind, resp, len, addr} = ops[op];
       start = cycle;
+      op_errors = errors;
       if (kind === 4'(OP_END)) return;
       if (kind === 4'(OP_WRITE)) host_write(op, addr[HOST_ADDR_W-1:0], len, resp[RESP_W-1:0]);
       else if (kind === 4'(OP_READ)) host_read(op, addr[HOST_ADDR_W-1:0], len, resp[RESP_W-1:0]);
@@ -564,8 +566,8 @@ module bic_gl_tb;
         fail($sformatf("operation %0d unreadable", op));
         return;
       end
-      $display("op %0d %s of %0d beats at %h, resp %0d, %0d cycles", op, kind === 4'(OP_WRITE) ? "write" : "read",
-               len + 1, addr, resp, cycle - start);
+      $display("op %0d %s: %s of %0d beats at %h, resp %0d, %0d cycles", op, errors == op_errors ? "PASS" : "FAIL",
+               kind === 4'(OP_WRITE) ? "write" : "read", len + 1, addr, resp, cycle - start);
     end
     fail("operation list has no end");
   endtask
