@@ -451,3 +451,17 @@ Ports and structure
        25 (the cache's wait assertion fired on each without the fix), and both tests at
        seeds 1 to 50 in a sweep outside ``make test``; metadata cache unit: the random tests
        (pins refused beside a refused page)
+   * - P20
+     - In the synthesized netlist started from unknown state, ``done`` of the host read
+       engine was unknown while the engine was idle, although its RTL value is zero there.
+       The selected burst took the fields of the picked tag in every cycle, and with no tag
+       ready the pick named a tag that had never been accepted, whose fields were never
+       written. The unknown buffer free and clear then made the busy bits of the last hot
+       read's block and the valid bit of the slot written by the next cold read unknown, so
+       the first cold read returned an unknown RVALID.
+     - unknown output
+     - The selected burst is reset and loads only a picked tag. An assertion checks that a
+       pick names a tag in use.
+     - ``make gl`` (the first cold read); top: ``hot_directed``, ``hot_random``,
+       ``cold_hot_same_id``, ``cold_latency``, ``cold_random``, ``cold_reset``,
+       ``reset_mid_traffic`` and ``full_tags`` with the new assertion

@@ -980,9 +980,18 @@ The block is then configured and initialized, and the host sends one burst at a 
 
 The memory model answers reads in order 26 cycles after AR, applies writes with their
 strobes and checks burst type, size and WLAST. Every response ID, RESP and RLAST and
-every compared byte must match the files. The same testbench passes on the RTL in
-Verilator 5.052 in 1,551 cycles, 1,288 of them in the traffic phase. It has not been run
-on the netlist of this tree in Icarus.
+every compared byte must match the files. Each operation prints a PASS or FAIL line. An
+operation fails on any check that fails while it runs, including an unknown control
+output and a response missing after 4,000 cycles. The run ends with ``GL PASS`` or
+``GL FAIL``, and ``make gl`` fails without ``GL PASS``. The recipe prints the Icarus
+version, the compile time and the wall time of the run. The same testbench passes on the
+RTL in Verilator 5.052 in 1,551 cycles, 1,288 of them in the traffic phase. It has not been
+run on the netlist of this tree in Icarus.
+
+An unknown value is traced with a waveform of one scope over a window of cycles.
+``GL_DUMP_SCOPE`` names the scope below the testbench (``u_top`` by default) and
+``GL_ARGS`` passes ``+gl_dump=FILE``, ``+gl_dump_from=N``, ``+gl_dump_to=M`` and, for a
+compact file, ``-fst``. The run stops at cycle M and is then reported as failed.
 
 Coverage
 --------
