@@ -1096,7 +1096,8 @@ edge).
 
 Four sub-units are past 40,000 cells. Three of them have a count parameter whose default is
 the size in the block, so they can be laid out at a reduced count. The cells are those of
-``make synth`` of the module alone, at the default and at the reduced count. The RAM
+``make synth`` of the module alone with ``SYNTH_HIERARCHICAL=1``, at the default and at the
+reduced count, and differ by up to 4 % from the cells given elsewhere in this section. The RAM
 wrappers place a RAM below 4,096 bits in flops, which limits how far a count can usefully
 be reduced. At 32 entries the two field copies of the hazard table are flops (about 8,650
 cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
@@ -1113,19 +1114,19 @@ cells each), and below 256 sets the tag RAMs of the metadata store would be flop
    * - ``bic_hazard_table``
      - host port
      - ``ENTRIES`` (128)
-     - 74,722
+     - 72,770
      - 32
      - 35,745
    * - ``bic_meta_store``
      - metadata cache
      - ``SETS`` (512)
-     - 59,995
+     - 59,381
      - 256
      - 29,593
    * - ``bic_policy_cand``
      - policy unit
      - ``ENTRIES`` (256)
-     - 75,305
+     - 77,628
      - 64
      - 21,168
 
