@@ -1097,10 +1097,10 @@ edge).
 Four sub-units are past 40,000 cells. Three of them have a count parameter whose default is
 the size in the block, so they can be laid out at a reduced count. The cells are those of
 ``make synth`` of the module alone with ``SYNTH_HIERARCHICAL=1``, at the default and at the
-reduced count, and differ by up to 4 % from the cells given elsewhere in this section. The RAM
-wrappers place a RAM below 4,096 bits in flops, which limits how far a count can usefully
-be reduced. At 32 entries the two field copies of the hazard table are flops (about 8,650
-cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
+reduced count, and differ by up to 4 % from the cells given elsewhere in this section. The
+RAM wrappers place a RAM below 4,096 bits in flops, which limits how far a count can
+usefully be reduced. At 32 entries the two field copies of the hazard table are flops (about
+8,650 cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
 
 .. list-table::
    :header-rows: 1
