@@ -1133,7 +1133,8 @@ usefully be reduced. At 32 entries the two field copies of the hazard table are 
 Each count must be a power of two. The hazard table needs at least 16 entries, so that an
 entry index holds a miss or slot number, and the candidate table at least 64, because its
 minimum search reduces by eight twice. Slot numbers of the candidate table and the tags of
-the metadata store keep the widths of the full-size block.
+the metadata store keep the widths of the full-size block. A reduced build is synthesized and
+laid out only, and no test runs it.
 
 The executor of the decompressor (``bic_lz4_dec_exec``, 48,717 cells) has no such count.
 Its 16 lanes and its 16 history banks per read port are set by the 16-byte window, and its
