@@ -14,6 +14,7 @@ foreach corner $::env(CORNERS) {
       error "no $check path at corner $corner"
     }
     puts "pnr: $corner $check [sta::format_time [$path slack] 1]"
+    report_checks -path_delay $delay -corner $corner -fields {slew cap fanout}
   }
 }
 
@@ -28,3 +29,18 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "pnr: unrouted $unrouted"
+
+# instances and their area, filler cells left out
+set cells 0
+set area 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] eq "CORE_SPACER"} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight]}]
+}
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+puts "pnr: cells $cells"
+puts [format "pnr: area %.1f" [expr {$area / $dbu / $dbu}]]

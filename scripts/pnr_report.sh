@@ -24,24 +24,24 @@ printf '%-20s %8s %10s %9s %9s %9s %9s %5s %9s %s\n' unit cells "area um2" "WC s
   "BC setup" "BC hold" DRC unrouted verdict
 for unit in "$@"; do
   logs=$root/$unit/logs/asap7/$unit/base
-  cells=$(metric "$logs/6_report.json" finish__design__instance__count)
-  area=$(metric "$logs/6_report.json" finish__design__instance__area)
   drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
 
-  # slack per corner and unrouted nets, from the pnr: lines of the corner run
+  # slack per corner, unrouted nets, cells and area, from the pnr: lines of the corner run
   corners=$logs/6_corners.log
   [[ -f $corners ]] || fail "$corners is missing"
   declare -A figure=()
   while read -r line; do
     if [[ $line =~ ^pnr:\ (WC|BC)\ (setup|hold)\ (-?[0-9]+\.[0-9])$ ]]; then
       figure[${BASH_REMATCH[1]} ${BASH_REMATCH[2]}]=${BASH_REMATCH[3]}
-    elif [[ $line =~ ^pnr:\ unrouted\ ([0-9]+)$ ]]; then
-      figure[unrouted]=${BASH_REMATCH[1]}
+    elif [[ $line =~ ^pnr:\ (unrouted|cells)\ ([0-9]+)$ ]]; then
+      figure[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+    elif [[ $line =~ ^pnr:\ area\ ([0-9]+\.[0-9])$ ]]; then
+      figure[area]=${BASH_REMATCH[1]}
     else
       fail "cannot read '$line' in $corners"
     fi
   done < <(grep '^pnr:' "$corners")
-  for key in "WC setup" "WC hold" "BC setup" "BC hold" unrouted; do
+  for key in "WC setup" "WC hold" "BC setup" "BC hold" unrouted cells area; do
     [[ -n ${figure[$key]:-} ]] || fail "no $key figure in $corners"
   done
 
@@ -53,8 +53,9 @@ for unit in "$@"; do
     verdict=FAIL
     status=1
   fi
-  printf '%-20s %8d %10.1f %9s %9s %9s %9s %5d %9d %s\n' "$unit" "$cells" "$area" "${figure[WC setup]}" \
-    "${figure[WC hold]}" "${figure[BC setup]}" "${figure[BC hold]}" "$drc" "${figure[unrouted]}" "$verdict"
+  printf '%-20s %8d %10.1f %9s %9s %9s %9s %5d %9d %s\n' "$unit" "${figure[cells]}" "${figure[area]}" \
+    "${figure[WC setup]}" "${figure[WC hold]}" "${figure[BC setup]}" "${figure[BC hold]}" "$drc" \
+    "${figure[unrouted]}" "$verdict"
   unset figure
 done
 exit "$status"
