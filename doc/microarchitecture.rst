@@ -849,10 +849,20 @@ Layout
 ``syn/config.mk`` and ``syn/constraint.sdc``, because the flow takes a block whole only up
 to about 40,000 cells. Each layout is a row of ``syn/pnr_units.txt``, which gives its name,
 module, core utilization and module parameters. The parameters are passed to the flow as
-``VERILOG_TOP_PARAMS`` and are those of the instance in the block. A unit past 40,000 cells
-is laid out by its sub-units, and the logic of the unit's own module around them is not laid
-out. After routing, ``scripts/pnr_corners.tcl`` times each layout at WC and BC and counts
-unrouted nets, and ``scripts/pnr_report.sh`` prints one line per layout.
+``VERILOG_TOP_PARAMS`` and are those of the instance in the block, except in the rows at a
+reduced size. A unit past 40,000 cells is laid out by its sub-units, and the logic of the
+unit's own module around them is not laid out. A sub-unit past 40,000 cells is laid out
+with a smaller count (entries or sets), which the table below gives.
+
+After routing, ``scripts/pnr_corners.tcl`` times each layout at WC and BC on its own from
+the extracted parasitics, and counts unrouted nets, cells (filler cells left out) and area.
+``scripts/pnr_report.sh`` prints one line per layout from these figures and the router's
+DRC count. A layout passes when every net is routed, the router reports no DRC violation
+and the setup and hold slack is at least 0 at both corners. The script fails when a report
+is missing, a figure is missing or a line cannot be read. The flow's own timing reports
+after each stage are switched off (``SKIP_REPORT_METRICS``), because they trace every path
+from the inputs, which took about ten minutes per stage on the memory port and decides
+nothing.
 
 The input and output delays are given from the clock pin of one flop of the layout
 (``-reference_pin``), because the flops that drive and capture the ports in the neighbouring
@@ -1069,6 +1079,24 @@ flow's synthesis of each module alone.
      - 6,557
      - 189
      - 792
+     - 40
+   * - ``bic_hazard_table``
+     - ``ENTRIES=32``
+     - 35,745
+     - 492
+     - 4,740
+     - 40
+   * - ``bic_meta_store``
+     - ``SETS=256``
+     - 29,593
+     - 1,001
+     - 11,336
+     - 20
+   * - ``bic_policy_cand``
+     - ``ENTRIES=64``
+     - 21,168
+     - 99
+     - 2,993
      - 40
 
 The copy unit was laid out by ``make pnr`` on the tree that added the port timing from a
