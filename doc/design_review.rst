@@ -402,8 +402,9 @@ Ports and structure
      - The sequence number has 16 bits, so intake stops only once a waiting request is
        24,577 to 28,673 loads behind. The stop itself stays, because two requests that both
        outlived a shorter range could no longer be ordered.
-     - top: ``parked_migration_throughput`` (second phase); hazard unit: ``seq_wrap``
-       (intake runs past the old stop and stops before half the range)
+     - top: ``parked_migration_throughput`` (second phase); hazard unit: ``seq_wrap_120``,
+       ``seq_wrap_1500`` and ``seq_wrap_33018`` (intake runs past the old stop and stops
+       before half the range)
    * - P17
      - With 24 host cold reads of one line or one block open, their read buffer blocks are
        reserved from acceptance until their decode ends. A read at the head of AR that finds
@@ -452,8 +453,8 @@ Ports and structure
      - top: ``meta_pinned_set`` seeds 18, 22, 23, 25, 30, 36 and 38 and
        ``demote_evict_pressure`` seeds 25, 31, 34, 36 and 37 (the cache's wait assertion
        fired on each without the fix), and both tests at seeds 1 to 50 in a seed sweep
-       outside CI; metadata cache unit: the random tests (pins refused beside a refused
-       page)
+       outside CI, of which seeds 1 to 45 ran on trees without the fix; metadata cache
+       unit: the random tests (pins refused beside a refused page)
    * - P20
      - In the synthesized netlist started from unknown state, ``done`` of the host read
        engine was unknown while the engine was idle, although its RTL value is zero there.
@@ -465,6 +466,7 @@ Ports and structure
      - unknown output
      - The selected burst is reset and loads only a picked tag. An assertion checks that a
        pick names a tag in use.
-     - ``make gl`` (the first cold read); top: ``hot_directed``, ``hot_random``,
+     - ``make gl`` (the first cold read), which has not been run on a netlist with the
+       fix; top: ``hot_directed``, ``hot_random``,
        ``cold_hot_same_id``, ``cold_latency``, ``cold_random``, ``cold_reset``,
        ``reset_mid_traffic`` and ``full_tags`` with the new assertion
