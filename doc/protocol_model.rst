@@ -249,14 +249,18 @@ behind a younger write to the other line, and claims a second fill with it.
 
 Each counterexample gives a test for the top-level testbench. The memory
 model must be able to delay a chosen write B while it answers reads at once.
+The last column names the tests of the test list that cover each case. The
+demotion of a filled zero page and a policy promotion met by a host write have
+no directed test of their own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 45 35
+   :widths: 16 34 28 22
 
    * - test
      - stimulus
      - expected outcome
+     - top-level tests
    * - demotion while a write B is held
      - Hot page P whose frame holds zeros. Write (ID 1) to line 0 of P, with
        its memory B held for 200 cycles. P is the only demotion candidate, so
@@ -265,11 +269,14 @@ model must be able to delay a chosen write B while it answers reads at once.
      - The demotion's frame reads of P are issued only after the held B. P
        is not committed as a zero page. The read returns the written data,
        also after the page has gone cold in the repeat.
+     - ``demote_write_mid`` (writes with delayed B at random delays during
+       demotions), ``demote_write_phase`` (a write placed in each phase)
    * - demotion of a filled zero page
      - Zero page P. Write (ID 1) to lines 0 and 1. After the fill, the
        replayed write's B is held and a demotion of P is admitted. Read
        (ID 0) of line 1.
      - P is not committed as a zero page. The read returns the written data.
+     - none directed
    * - two writes one cycle apart
      - Zero page P. Writes (ID 1) to lines 0 and 1 of P accepted in
        consecutive cycles. Repeat on a cold page in extent E with IDs 0
@@ -277,13 +284,17 @@ model must be able to delay a chosen write B while it answers reads at once.
      - One fill or promotion of P. The frame free count falls by one, and
        in the repeat E returns to its free stack once. Both writes get OKAY
        and read back.
+     - ``proto_two_writes``, ``zero_two_writes``, ``cold_promote_two_writes``
    * - replayed write passes a younger write
      - Zero page P. Read of line 0, write of line 0 and write of line 1, all
        ID 0, back to back.
      - One zero-page fill. The frame free count falls by one. Both lines
        read back the written data.
+     - ``proto_replay_pass``
    * - policy promotion meets a host write
      - Cold page P with a policy promotion hinted. A host write to P is swept
        over the four cycles around the admission.
      - One migration of P. The write parks on the promotion and replays as a
        hot write. The frame free count falls by one.
+     - none directed (``policy_refused_write`` writes to P 0 to 40 cycles
+       after the read that starts its promotion)
