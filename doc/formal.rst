@@ -172,4 +172,6 @@ the trace.
 The allocator proof does not reach the cache spill mark, the second stack line or refill
 errors. The host port proof does not cover WRAP bursts, bursts longer than four beats,
 R data read from the buffer, or memory read errors, and it runs with ENABLE set and without
-the fatal state.
+the fatal state. Its pipeline model serves every read from memory, so the inputs by which a
+cold read gives its buffer space back and takes it again are tied to zero, and the order of
+cold reads is checked only in simulation.
