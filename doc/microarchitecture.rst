@@ -1166,7 +1166,7 @@ laid out only, and no test runs it.
 
 The executor of the decompressor (``bic_lz4_dec_exec``, 48,717 cells) has no such count.
 Its 16 lanes and its 16 history banks per read port are set by the 16-byte window, and its
-four runs and two read ports by the plan of the decompressor package.
+four runs and two read ports by ``RUNS`` and ``PORTS`` of ``bic_lz4_dec_pkg``.
 
 Cold tier connections
 ---------------------
