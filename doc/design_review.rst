@@ -162,9 +162,10 @@ Budgets
      - Every access dirties the hotness field, so uniform traffic beyond the cache drops
        well below 90% of port bandwidth.
      - target missed beyond the cache
-     - The throughput target is measured over a footprint whose metadata stays in the
-       cache, and larger footprints are reported.
-     - top: ``perf_hot_random`` and ``perf_hot_large`` (both figures printed)
+     - None in the design. The target is met over a footprint whose metadata stays in the
+       cache and missed over twice the cache, which is listed as a known issue.
+     - top: ``perf_hot_random`` (2,048 pages, held to 90%) and ``perf_hot_large`` (4,096
+       pages, printed only)
 
 Second review
 -------------
