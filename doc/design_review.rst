@@ -165,7 +165,7 @@ Budgets
      - None in the design. The target is met over a footprint whose metadata stays in the
        cache and missed over twice the cache, which is listed as a known issue.
      - top: ``perf_hot_random`` (2,048 pages, held to 90%) and ``perf_hot_large`` (4,096
-       pages, printed only)
+       pages, held to 90% and listed as a known issue)
 
 Second review
 -------------

@@ -275,7 +275,7 @@ class bic_test;
       "perf_latency": perf_latency();
       "perf_write_queue": perf_write_queue();
       "perf_hot_random": perf_hot_random(2048, "cached footprint", 1);
-      "perf_hot_large": perf_hot_random(4096, "large footprint", 0);
+      "perf_hot_large": perf_hot_random(4096, "large footprint", 1);
       "perf_write_tags_full": perf_write_tags_full();
       default: begin
         bit known;
@@ -1674,7 +1674,6 @@ class bic_test;
     bit pass = at_most ? value <= target : value >= target;
     $display("MEASURE %-44s %8.2f %s (target %s %0.2f) %s", what, value, unit, at_most ? "<=" : ">=", target,
              pass ? "PASS" : "MISS");
-    // every target is met, so a miss is a regression
     if (!pass) tb_error($sformatf("%s missed its target", what));
   endfunction
 
