@@ -41,6 +41,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# A few overflows left by global routing are passed on to the detailed router, whose
+# DRC count decides the layout.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
+
 # empty, so the flow skips full-adder extraction and its platform adder map
 export ADDER_MAP_FILE :=
 
