@@ -14,6 +14,13 @@
       "fatal_mid_fill": fatal_mid_fill();
       "policy_refused_write": policy_refused_write();
       "reset_mid_demotion": reset_mid_demotion();
+      "read_behind_failed_write": read_behind_failed_write();
+      "disable_pending_write": disable_pending_write();
+      "promotion_meets_offer": promotion_meets_offer();
+      "meta_fill_shared": meta_fill_shared();
+      "reset_mid_command": reset_mid_command();
+      "flush_in_fatal": flush_in_fatal();
+      "reserve_raised_pending": reserve_raised_pending();
       default: found = 0;
     endcase
   endtask
@@ -912,4 +919,409 @@
     if (moved == 0) tb_error("no demotion after the resets");
     read_every_line(demote_pages);
     ownership_check("end of test");
+  endtask
+
+  // A read of one line is accepted right behind a write of that line whose migration then fails: a fill refused at
+  // the reserve, a fill whose frame write fails, a promotion stopped by a broken block elsewhere in the page, and a
+  // promotion whose extent read fails on beats that the read does not need. The write changes nothing, so the read
+  // must be answered OKAY with what the line held before, and it adds no error record.
+  task automatic read_behind_failed_write();
+    localparam int unsigned ROUNDS = 3;
+    string names[4] = '{"refused fill", "fill with a failed frame write", "promotion of a broken page",
+                        "promotion with a failed extent read"};
+    int blocks[$];
+    int unsigned met = 0;
+    int unsigned trials = 0;
+    bit [31:0] free;
+    cold_start(1024, 64, 48);
+    preload_corrupt(300, 3, blocks);
+    preload_corpora(100, 11);
+    quiet_knobs();
+    for (int round = 0; round < ROUNDS && !stop_requested; round++)
+      for (int kind = 0; kind < 4 && !stop_requested; kind++) begin
+        longint unsigned page;
+        int unsigned line = 3 + 5 * round;
+        int unsigned length;
+        longint unsigned low;
+        longint unsigned high;
+        host_txn write;
+        host_txn read;
+        string what = $sformatf("round %0d, %s", round, names[kind]);
+
+        apb.write(REG_ERR_CLEAR, 1);
+        case (kind)
+          0: begin
+            page = 400 + round;
+            apb.read(REG_FREE_COUNT, free);
+            set_reserve(free);
+          end
+          1: begin
+            page = 410 + round;
+            low = longint'(layout.pool_base[0]) * 512;
+            mem.inject_write_error(low, longint'(layout.pool_count[0]) * 4096);
+            mem.add_slow(low, longint'(layout.pool_count[0]) * 4096);
+            mem.slow_extra = 200;
+          end
+          2: begin
+            page = 300 + CORRUPT_OFFSET + 2 * round;
+            line = 16 * ((blocks[page-300-1] + 2) % 4) + line;
+          end
+          default: begin
+            // the failed beats start after the last beat of block 0, which the read needs
+            page = cold_pages[CORRUPT_ENDS_WITH_MATCH+1+round];
+            low = env.block_addr(page, 0, length);
+            low = ((low + length - 1) | 64'h3f) + 1;
+            high = env.block_addr(page, 3, length) + length;
+            if (high <= low) tb_error($sformatf("testbench: %s, page %0d ends in the beat of block 0", what, page));
+            mem.inject_read_error(low, high - low);
+          end
+        endcase
+
+        write = make_write(line_addr(page, line), 0, BURST_INCR, 5, 1);
+        write.force_error = kind % 2;
+        read = make_read(line_addr(page, line), 0, BURST_INCR, 5 + round % 2);
+        host.submit(write);
+        while (!write.accepted && !stop_requested) @(posedge env.host_vif.clk);
+        host.submit(read);
+        wait_txn(write);
+        wait_txn(read);
+        trials++;
+        if (write.expect_resp != RESP_SLVERR) tb_error($sformatf("testbench: %s, the model expects the write to pass", what));
+        if (!write.done || !read.done) tb_error($sformatf("%s: write done %0d, read done %0d", what, write.done, read.done));
+        check_txn_resp(write, RESP_SLVERR, what);
+        check_txn_resp(read, RESP_OKAY, {what, ", read behind the write"});
+        if (read.accept_cycle < write.done_cycle) met++;
+        tb_note($sformatf("%s: write accepted at %0d and answered at %0d, read accepted at %0d and answered at %0d",
+                          what, write.accept_cycle, write.done_cycle, read.accept_cycle, read.done_cycle));
+        env.wait_cycles(10);
+        expect_error_count(2, 0, what);
+
+        mem.clear_errors();
+        mem.slow.delete();
+        mem.slow_extra = 0;
+        if (kind == 0) set_reserve(0);
+        if (kind != 2) read_now(line_addr(page, 0), 63);
+        else read_now(line_addr(page, line), 0);
+      end
+    tb_note($sformatf("%0d of %0d reads accepted before the B of the failed write", met, trials));
+    if (met != trials) tb_error($sformatf("only %0d of %0d reads met the failed write", met, trials));
+    env.flush_and_check();
+  endtask
+
+  // Writes to a zero page and to a cold page are accepted with ENABLE set, and ENABLE is cleared while their
+  // metadata reads are held 300 cycles in memory, so the fill or promotion that each write needs is asked for with
+  // ENABLE clear. It is still started, and both writes must be answered OKAY after the clear.
+  task automatic disable_pending_write();
+    cold_start(1024, 64, 48);
+    preload_corpora(100, 13);
+    quiet_knobs();
+    for (int round = 0; round < 4 && !stop_requested; round++) begin
+      longint unsigned pages[2];
+      host_txn writes[2];
+      pages[0] = 450 + 4 * round;
+      pages[1] = cold_pages[round];
+      apb.write(REG_ERR_CLEAR, 1);
+      mem.add_slow(longint'(layout.meta_base) * 512, longint'(layout.host_pages) * 16);
+      mem.slow_extra = 300;
+      foreach (pages[i]) begin
+        writes[i] = make_write(line_addr(pages[i], 5 + round), round % 2, BURST_INCR, 3 + i, 1);
+        host.submit(writes[i]);
+      end
+      while (!writes[1].accepted && !stop_requested) @(posedge env.host_vif.clk);
+      env.set_enable(0);
+      foreach (writes[i]) wait_txn(writes[i]);
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      env.wait_status(ST_IDLE, 1);
+      foreach (writes[i]) begin
+        string what = $sformatf("round %0d, write to the %s page %0d", round, i ? "cold" : "zero", pages[i]);
+        if (!writes[i].done) tb_error($sformatf("%s: not answered", what));
+        check_txn_resp(writes[i], RESP_OKAY, what);
+        if (writes[i].done_cycle <= env.enable_cycle + 100)
+          tb_error($sformatf("%s: answered at %0d, before its metadata read with ENABLE cleared at %0d", what,
+                             writes[i].done_cycle, env.enable_cycle));
+      end
+      expect_error_count(0, 0, $sformatf("round %0d", round));
+      env.set_enable(1);
+      foreach (pages[i]) read_now(line_addr(pages[i], 0), 63);
+    end
+    env.flush_and_check();
+  endtask
+
+  // A write-triggered promotion and policy offers for the same page, in both orders: reads at a promotion threshold
+  // of 0 while the write's promotion fetches its extent, held 600 cycles in memory, and a write to a page whose
+  // policy promotion is fetching, with reads after it. Each page must be promoted exactly once.
+  task automatic promotion_meets_offer();
+    longint unsigned pages[$];
+    int unsigned rounds = 0;
+    cold_start(1024, 64, 48);
+    for (int set = 0; set < 3; set++) begin
+      preload_corpora(100 + 10 * set, 21 + set);
+      for (int k = 1; k <= 3; k++) pages.push_back(cold_pages[8*set+k]);
+    end
+    quiet_knobs();
+    apb.write(REG_THRESH, 32'h0);
+    foreach (pages[p]) begin
+      longint unsigned page = pages[p];
+      longint unsigned promoted[2];
+      longint unsigned aborted[2];
+      int unsigned length;
+      longint unsigned extent = env.block_addr(page, 0, length);
+      bit write_first = p % 2 == 0;
+      host_txn write;
+      host_txn reads[$];
+      string what = $sformatf("page %0d, %s first", page, write_first ? "write" : "read");
+      if (stop_requested) break;
+      read_stat(STAT_PROMOTE, promoted[0]);
+      read_stat(STAT_MIG_ERROR, aborted[0]);
+      apb.write(REG_ERR_CLEAR, 1);
+      mem.add_slow(extent, CLASS_BYTES[env.cold_class_of[page]]);
+      mem.slow_extra = 600;
+      // the extent is slowed only after the read, so that the promotion's later fetches are held
+      if (!write_first) begin
+        mem.slow.delete();
+        read_now(line_addr(page, 1), 0, BURST_INCR, 8);
+        mem.add_slow(extent, CLASS_BYTES[env.cold_class_of[page]]);
+      end
+      write = make_write(line_addr(page, 40 + p % 8), 0, BURST_INCR, 7, 1);
+      host.submit(write);
+      for (int k = 0; k < 6; k++) begin
+        host_txn read = make_read(line_addr(page, 9 * k + 2), 0, BURST_INCR, 9 + k);
+        env.wait_cycles(40);
+        host.submit(read);
+        reads.push_back(read);
+      end
+      wait_txn(write);
+      foreach (reads[i]) wait_txn(reads[i]);
+      check_txn_resp(write, RESP_OKAY, what);
+      if (reads[$].accept_cycle < write.done_cycle) rounds++;
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      env.wait_cycles(4000);
+      read_stat(STAT_PROMOTE, promoted[1]);
+      read_stat(STAT_MIG_ERROR, aborted[1]);
+      if (promoted[1] - promoted[0] != 1)
+        tb_error($sformatf("%s: %0d promotions committed", what, promoted[1] - promoted[0]));
+      if (aborted[1] != aborted[0]) tb_error($sformatf("%s: %0d migrations aborted", what, aborted[1] - aborted[0]));
+      expect_error_count(0, 0, what);
+      read_now(line_addr(page, 0), 63);
+    end
+    tb_note($sformatf("%0d of %0d pages had every read accepted before the write's B", rounds, pages.size()));
+    if (rounds != pages.size()) tb_error("a write was answered before the last read of its page was accepted");
+    env.flush_and_check();
+    foreach (pages[p])
+      if (entry_tier(pages[p]) != TIER_HOT) tb_error($sformatf("page %0d has tier %0d", pages[p], entry_tier(pages[p])));
+  endtask
+
+  // Reads and writes of one zero page and of its neighbour in the metadata line, accepted while the read of that
+  // line is held 200 cycles and then fails. Every request waiting on it gets SLVERR with cause META_FILL, and the
+  // page works once the line reads again.
+  task automatic meta_fill_shared();
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    for (int round = 0; round < 4 && !stop_requested; round++) begin
+      longint unsigned page = 40 + 4 * round;
+      longint unsigned line = (longint'(layout.meta_base) * 512 + page * 16) & ~64'h3f;
+      host_txn txns[$];
+      longint first_done = -1;
+      longint last_accept = 0;
+      bit [31:0] count;
+      int cause;
+      int unsigned id;
+      bit [37:0] addr;
+      bit valid;
+      string what = $sformatf("round %0d", round);
+      apb.write(REG_ERR_CLEAR, 1);
+      mem.inject_read_error(line, 64);
+      mem.add_slow(line, 64);
+      mem.slow_extra = 200;
+      for (int i = 0; i < 7; i++) begin
+        longint unsigned target = i == 6 ? page + 1 : page;
+        host_txn txn = i % 2 ? make_write(line_addr(target, i / 2), i % 3, BURST_INCR, i) :
+            make_read(line_addr(target, i % 4), i % 3, BURST_INCR, i);
+        txn.force_error = 1;
+        host.submit(txn);
+        txns.push_back(txn);
+      end
+      foreach (txns[i]) begin
+        wait_txn(txns[i]);
+        check_txn_resp(txns[i], RESP_SLVERR, {what, ", request on the failed line"});
+        if (first_done < 0 || txns[i].done_cycle < first_done) first_done = txns[i].done_cycle;
+        if (txns[i].accept_cycle > last_accept) last_accept = txns[i].accept_cycle;
+      end
+      if (first_done <= last_accept)
+        tb_error($sformatf("%s: a request was answered at %0d, before the last was accepted at %0d", what, first_done,
+                           last_accept));
+      env.wait_cycles(10);
+      apb.read(REG_ERR_COUNT, count);
+      tb_note($sformatf("%s: ERR_COUNT %0d for 7 requests", what, count[15:0]));
+      if (count[15:0] < 8 || count[15:0] > 14)
+        tb_error($sformatf("%s: ERR_COUNT %0d, expected 7 request records and 1 to 7 fill records", what, count[15:0]));
+      for (int last = 0; last < 2; last++) begin
+        read_record(last, cause, id, addr, valid);
+        if (!valid || cause != CAUSE_META_FILL)
+          tb_error($sformatf("%s: record %0d valid %0d cause %0d", what, last, valid, cause));
+      end
+      mem.clear_errors();
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      read_now(line_addr(page, 0), 63);
+      write_now(line_addr(page, 7), 2);
+      write_now(line_addr(page + 1, 9));
+      read_now(line_addr(page, 0), 63);
+      read_now(line_addr(page + 1, 0), 63);
+    end
+    env.flush_and_check();
+  endtask
+
+  // Reset is asserted while INIT clears a metadata region of 1 MB and while FLUSH has its metadata writes held 400
+  // cycles in memory, each after a second command written during it has been refused. After reset the registers read their reset values, a request is rejected with DISABLED, and a
+  // new INIT brings the block back.
+  task automatic reset_mid_command();
+    bit [31:0] status;
+    host_txn txn;
+    layout.place(65536, 64);
+    for (int round = 0; round < 4 && !stop_requested; round++) begin
+      string what = $sformatf("round %0d, %s", round, round % 2 ? "FLUSH" : "INIT");
+      if (round % 2 == 0) begin
+        env.program_layout();
+        env.wait_status(ST_IDLE, 1);
+        apb.write(REG_CMD, 32'(1) << CMD_INIT);
+        env.wait_cycles($urandom_range(3000, 20));
+        apb.read(REG_STATUS, status);
+        if (!status[ST_INIT_BUSY]) tb_error($sformatf("%s: STATUS %h, INIT not busy at the reset", what, status));
+        apb.write(REG_CMD, 32'(1) << CMD_INIT);
+        expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_INIT, 0, {what, ", INIT during INIT"}, 0);
+      end else begin
+        env.start();
+        materialize(1, 40);
+        env.set_enable(0);
+        env.wait_status(ST_IDLE, 1);
+        mem.add_slow(longint'(layout.meta_base) * 512, longint'(layout.host_pages) * 16);
+        mem.slow_extra = 400;
+        apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+        env.wait_cycles($urandom_range(300, 20));
+        apb.read(REG_STATUS, status);
+        if (!status[ST_FLUSH_BUSY]) tb_error($sformatf("%s: STATUS %h, FLUSH not busy at the reset", what, status));
+        if (mem.writes_outstanding == 0) tb_error($sformatf("%s: no metadata write outstanding at the reset", what));
+        apb.write(REG_CMD, 32'(1) << CMD_INIT);
+        expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_INIT, 0, {what, ", INIT during FLUSH"}, 0);
+        apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+        expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_FLUSH, 0, {what, ", FLUSH during FLUSH"}, 0);
+      end
+      env.pulse_reset($urandom_range(6, 2));
+      mem.slow.delete();
+      mem.slow_extra = 0;
+
+      expect_reg(REG_STATUS, '1, 32'h1, {what, ", STATUS after reset"});
+      expect_reg(REG_CTRL, '1, 0, {what, ", CTRL after reset"});
+      expect_reg(REG_IRQ_STATUS, '1, 0, {what, ", IRQ_STATUS after reset"});
+      expect_reg(REG_ERR_COUNT, '1, 0, {what, ", ERR_COUNT after reset"});
+      expect_reg(REG_HOST_PAGES, '1, 0, {what, ", HOST_PAGES after reset"});
+      expect_reg(REG_FREE_COUNT, '1, 0, {what, ", FREE_COUNT after reset"});
+      txn = make_write(line_addr(3, 3), 0, BURST_INCR, 4);
+      host.submit(txn);
+      wait_txn(txn);
+      check_txn_resp(txn, RESP_SLVERR, {what, ", write after reset"});
+      env.wait_cycles(4);
+      expect_last_error(CAUSE_DISABLED, 4, line_addr(3, 3), {what, ", write after reset"});
+    end
+    env.start();
+    for (int page = 1; page < 41; page += 7) read_now(line_addr(page, 0), 63);
+    busy_knobs();
+    random_traffic(400, 1, 40, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  // A FLUSH written in the fatal state, with ENABLE clear and the block idle, is accepted, runs to its end and sets
+  // CMD_DONE without a record, and the block stays in the fatal state until INIT.
+  task automatic flush_in_fatal();
+    host_txn txn;
+    bit [31:0] status;
+    longint unsigned line;
+    layout.place(4096, 64);
+    env.start();
+    materialize(1, 8);
+    write_now(line_addr(70, 0));
+    line = (longint'(layout.meta_base) * 512 + 70 * 16) & ~64'h3f;
+    mem.inject_write_error(line, 64);
+    for (int k = 1; k <= 7; k++) begin
+      txn = make_read(line_addr(70 + 512 * k, 0));
+      txn.allow_error = 1;
+      host.submit(txn);
+    end
+    env.wait_host_idle();
+    env.wait_cycles(200);
+    apb.read(REG_STATUS, status);
+    if (!status[ST_FATAL]) tb_error("STATUS.FATAL not set after a write-back error");
+    bm_set_fatal(1);
+    mem.clear_errors();
+    for (int page = 1; page < 9; page++) write_now(line_addr(page, 5));
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+
+    apb.write(REG_ERR_CLEAR, 1);
+    apb.write(REG_IRQ_STATUS, 32'h1f);
+    apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
+    apb.read(REG_STATUS, status);
+    if (!status[ST_FLUSH_BUSY] || !status[ST_FATAL] || status[ST_IDLE])
+      tb_error($sformatf("STATUS %h right after FLUSH in the fatal state", status));
+    env.wait_status(ST_FLUSH_BUSY, 0);
+    env.wait_status(ST_IDLE, 1);
+    apb.read(REG_STATUS, status);
+    if (!status[ST_FATAL]) tb_error($sformatf("STATUS %h after FLUSH, the fatal state was left", status));
+    irq_status_expect(5'h1f, 5'(1 << IRQ_CMD_DONE), "FLUSH in the fatal state");
+    expect_error_count(0, 0, "FLUSH in the fatal state");
+    fatal_requests("after FLUSH in the fatal state");
+
+    bm_set_fatal(0);
+    env.start();
+    read_now(line_addr(1, 0), 63);
+    materialize(1, 8);
+    env.flush_and_check();
+  endtask
+
+  // FRAME_RESERVE is raised to the free count while writes to zero pages wait 300 cycles for their metadata reads,
+  // and lowered again while the next ones wait. A fill's frame request is judged against the reserve when it is
+  // made, so the first writes are refused with ALLOC and the next ones granted.
+  task automatic reserve_raised_pending();
+    bit [31:0] free;
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    materialize(1, 8);
+    for (int round = 0; round < 6 && !stop_requested; round++) begin
+      host_txn writes[3];
+      bit raise = round % 2 == 0;
+      string what = $sformatf("round %0d, reserve %s", round, raise ? "raised" : "lowered");
+      // the model judges a fill at acceptance, so it keeps a reserve of 0 until the lowering has been written
+      apb.read(REG_FREE_COUNT, free);
+      if (!raise) apb.write(REG_FRAME_RESERVE, free);
+      apb.write(REG_ERR_CLEAR, 1);
+      mem.add_slow(longint'(layout.meta_base) * 512, longint'(layout.host_pages) * 16);
+      mem.slow_extra = 300;
+      foreach (writes[i]) begin
+        writes[i] = make_write(line_addr(200 + 4 * (3 * round + i), 9 + i), i, BURST_INCR, 2 + i, 1);
+        writes[i].force_error = raise;
+        host.submit(writes[i]);
+      end
+      while (!writes[2].accepted && !stop_requested) @(posedge env.host_vif.clk);
+      if (raise) set_reserve(free);
+      else set_reserve(0);
+      foreach (writes[i]) begin
+        wait_txn(writes[i]);
+        if (!writes[i].done) tb_error($sformatf("%s: %s not answered", what, writes[i].describe()));
+        check_txn_resp(writes[i], raise ? RESP_SLVERR : RESP_OKAY, what);
+      end
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      env.wait_cycles(10);
+      if (raise) begin
+        expect_last_cause(CAUSE_ALLOC, what);
+        set_reserve(0);
+      end else expect_error_count(0, 0, what);
+      foreach (writes[i]) read_now(line_addr(longint'(writes[i].addr >> 12), 0), 63);
+    end
+    env.flush_and_check();
   endtask
