@@ -502,9 +502,10 @@ cache and clears the fatal state. An accepted INIT first clears ``STATUS.INITIAL
 
 ``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set and no command is busy.
 A write that sets it at another time is ignored and logged (cause ``CMD_REFUSED``). While ENABLE is clear, every new host request is rejected
-with SLVERR, requests already accepted finish, and no migration is started. Migrations in
-flight when ENABLE is cleared finish as well, so ``STATUS.IDLE`` is set only once they
-have ended.
+with SLVERR, requests already accepted finish, and no policy migration is started. A
+zero-page fill or promotion that an accepted write needs is still started, so the write
+completes as it would have with ENABLE set. Migrations in flight when ENABLE is cleared
+finish as well, so ``STATUS.IDLE`` is set only once they have ended.
 
 FLUSH writes every dirty metadata entry back to DRAM and spills every cached free pointer to
 its stack. It is accepted under the same conditions as INIT, and only after an INIT has
@@ -547,14 +548,17 @@ extent ends without one, and a write waiting on it gets SLVERR with cause
 changes no host data. A write waiting on it is answered when it ends, by the request
 pipeline, with SLVERR and a record of cause ``FATAL_STATE``. A write-back or spill error during FLUSH enters the fatal state, and
 the FLUSH still runs to its end and sets ``IRQ_STATUS.CMD_DONE``, after which DRAM holds
-no defined image.
+no defined image. FLUSH is also accepted in the fatal state, under the conditions given in
+Commands. It runs to its end without an error record and sets ``IRQ_STATUS.CMD_DONE``, the
+block stays in the fatal state, and DRAM again holds no defined image.
 
 Reset
 -----
 
 The block has one clock and one reset. Reset returns all on-chip state to idle, clears
-every register to its reset value and loses dirty metadata and cached free pointers.
-Software must run INIT after every reset. INIT also clears host-visible memory to zeros.
+every register to its reset value and loses dirty metadata and cached free pointers. An
+INIT or FLUSH in progress is abandoned and leaves DRAM partly written. Software must run
+INIT after every reset. INIT also clears host-visible memory to zeros.
 The host and memory interconnect are reset together with the block, as AXI requires. Every
 output comes from a register or from logic on registers, and no input reaches an output in
 the same cycle. From the first clock edge at which ``i_rst_n`` is sampled low until it is
@@ -938,9 +942,14 @@ The following cases have a defined outcome.
    * - a read of a page whose zero-page fill or promotion is in progress
      - served from the old location (zeros or the compressed data), except that a read
        whose line range overlaps that of an earlier write waiting on the migration waits
-       for that write and is then served from the new frame
+       for that write and is then served from the new frame. When the fill or promotion is
+       refused or aborted, that write has no effect and the read is answered as if the write
+       had not been made, with no error record of its own.
    * - a write to a page whose zero-page fill or promotion is in progress
      - waits for the migration and is then performed on the new frame
+   * - a policy promotion offered for a page that a fill or promotion already holds, or for
+       a page that is no longer cold
+     - the offer is dropped, so the page is promoted once (statistics counter 10 counts one)
    * - a read of a page being demoted
      - served from the frame until the demotion writes the metadata entry and from the
        page's new location after it, and the demotion goes on (counter 12 counts writes
@@ -955,6 +964,10 @@ The following cases have a defined outcome.
      - the item counts as free, in ``FREE_COUNT`` and for the refusal rules alike, from
        a cycle after the releasing migration has written the metadata entry, and the
        choice of that cycle is free
+   * - requests to one page, or to pages of one metadata line, that wait on a metadata read
+       that fails
+     - every one is answered with SLVERR (cause ``META_FILL``). A request that looks the
+       page up after the failure starts a new read.
    * - INIT or FLUSH while host traffic or migrations are in flight
      - refused and logged, nothing changes
    * - a host request while ENABLE is clear

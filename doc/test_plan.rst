@@ -370,6 +370,56 @@ Review findings and targets
        after INIT the pages read as zeros, are written again, demote again and pass the DRAM
        image check and the ownership walk.
      - 
+   * - ``read_behind_failed_write``
+     - Three rounds of four cases in which a read of one line is accepted two cycles after a
+       write of that line whose migration then fails: a fill refused at ``FRAME_RESERVE``, a
+       fill whose frame writes fail, a promotion stopped by a broken block elsewhere in the
+       page, and a promotion whose extent read fails on beats after block 0, which the read
+       covers. Every read must be accepted before the write's B and answered OKAY with the
+       data from before the write, ``ERR_COUNT`` must be 2 (the migration's and the write's
+       records), and the page reads back unchanged.
+     - 
+   * - ``disable_pending_write``
+     - Four rounds in which a write to a zero page and a write to a cold page are accepted,
+       and ENABLE is cleared while their metadata reads are held 300 cycles in memory. Both
+       writes must be answered OKAY more than 100 cycles after the clear, with no error
+       record, the block must become idle, and the pages read back with the written data.
+     - 
+   * - ``promotion_meets_offer``
+     - Nine cold pages at a promotion threshold of 0 with their extent reads held 600
+       cycles. On odd pages one read starts a policy promotion and a write follows, and on
+       even pages the write comes first. Six reads of the page follow 40 cycles apart, all
+       accepted before the write's B. Counter 10 must rise by exactly one for each page, no
+       migration may abort or log an error, and every page is hot after FLUSH.
+     - 
+   * - ``meta_fill_shared``
+     - Four rounds of seven reads and writes of one zero page, one of them to its neighbour
+       in the metadata line, accepted while the read of that line is held 200 cycles and then
+       fails. Every request gets SLVERR, the first and last records have cause
+       ``META_FILL``, ``ERR_COUNT`` lies between 8 and 14 (12 on seed 1), and the pages work
+       once the line reads again.
+     - 
+   * - ``reset_mid_command``
+     - Reset asserted for 2 to 6 cycles up to 3,000 cycles into INIT of a 1 MB metadata
+       region, and up to 300 cycles into a FLUSH whose metadata writes are held 400 cycles,
+       two rounds each. A second INIT written during either command, and a second FLUSH
+       written during FLUSH, must be refused with ``CMD_REFUSED`` first. After reset
+       ``STATUS`` reads 0x1 and ``CTRL``, ``IRQ_STATUS``, ``ERR_COUNT``, ``HOST_PAGES`` and
+       ``FREE_COUNT(0)`` read zero, and a write is rejected with ``DISABLED``. A new INIT
+       then clears the pages, and random traffic passes the DRAM image check.
+     - 
+   * - ``flush_in_fatal``
+     - A write-back error enters the fatal state, and with ENABLE clear and the block idle
+       FLUSH is written. It must show ``FLUSH_BUSY`` with ``FATAL``, end with ``IDLE`` and
+       ``FATAL`` still set, raise ``CMD_DONE`` alone and log nothing. Requests then still get
+       SLVERR with cause ``FATAL_STATE``, and INIT leaves the fatal state.
+     - L5
+   * - ``reserve_raised_pending``
+     - Six rounds of three writes to new zero pages whose metadata reads are held 300
+       cycles. ``FRAME_RESERVE`` is raised to the free count after they are accepted, and
+       every write must get SLVERR with cause ``ALLOC``. In the other rounds it is lowered
+       from the free count to zero after acceptance, and every write must be answered OKAY.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.
@@ -510,7 +560,8 @@ is checked by the tests below.
      - ``enable_edge``, ``cmd_while_busy``, ``reject_order``, ``regs_access``,
        ``init_bad_layout``, ``layout_lock``, ``demote_gates``
    * - ``CMD.INIT``, ``CMD.FLUSH``
-     - ``regs_access``, ``cmd_while_busy``, ``cmd_refused_inflight``, ``irq_causes``
+     - ``regs_access``, ``cmd_while_busy``, ``cmd_refused_inflight``, ``irq_causes``,
+       ``reset_mid_command``, ``flush_in_fatal``
    * - ``STATUS.IDLE``
      - ``cmd_while_busy``, ``cmd_refused_inflight``
    * - ``STATUS.INITIALIZED``, ``INIT_BUSY``, ``INIT_CFG_ERR``
@@ -521,7 +572,7 @@ is checked by the tests below.
      - the FLUSH at the end of every test
    * - ``STATUS.FATAL``
      - ``fatal_wb``, ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``,
-       ``fatal_stops_migration``, ``fatal_spill_stops_migration``
+       ``fatal_stops_migration``, ``fatal_spill_stops_migration``, ``flush_in_fatal``
    * - layout registers held while enabled or busy
      - ``regs_access``, ``layout_lock``
    * - ``HOST_PAGES``, ``DRAM_PAGES`` and their limits
@@ -529,7 +580,8 @@ is checked by the tests below.
    * - ``META_BASE``, ``POOL_BASE``, ``POOL_COUNT``, ``STACK_BASE``
      - ``init_bad_layout``, ``init_mem_error``, ``mem_split``, the image check
    * - ``FRAME_RESERVE``
-     - ``frame_exhaust``, ``irq_causes``, ``cold_promote_reserve``, ``policy_promote``
+     - ``frame_exhaust``, ``irq_causes``, ``cold_promote_reserve``, ``policy_promote``,
+       ``reserve_raised_pending``
    * - ``FRAME_LOW_WM``
      - ``demote_limits``, ``policy_promote``, ``wm_high_stop``
    * - ``FRAME_HIGH_WM``
@@ -557,7 +609,7 @@ is checked by the tests below.
    * - ``DISABLED``
      - ``cmd_while_busy``, ``reject_order``, ``reset_first_cycle``, ``init_bad_layout``
    * - ``META``, ``META_FILL``
-     - ``meta_invalid``, ``meta_fill_error``, ``err_storm_ids``
+     - ``meta_invalid``, ``meta_fill_error``, ``err_storm_ids``, ``meta_fill_shared``
    * - ``HOST_MEM``
      - ``mem_error``, ``err_storm_ids``, ``cold_fetch_error``
    * - ``STREAM``
