@@ -947,9 +947,10 @@ The following cases have a defined outcome.
        had not been made, with no error record of its own.
    * - a write to a page whose zero-page fill or promotion is in progress
      - waits for the migration and is then performed on the new frame
-   * - a policy promotion offered for a page that a fill or promotion already holds, or for
-       a page that is no longer cold
-     - the offer is dropped, so the page is promoted once (statistics counter 10 counts one)
+   * - a policy promotion or demotion offered for a page that a migration already holds, or
+       for a page that has left the tier it was offered from
+     - the offer is dropped, so a page is in at most one migration at a time and each
+       promotion counts once in statistics counter 10
    * - a read of a page being demoted
      - served from the frame until the demotion writes the metadata entry and from the
        page's new location after it, and the demotion goes on (counter 12 counts writes

@@ -420,6 +420,14 @@ Review findings and targets
        every write must get SLVERR with cause ``ALLOC``. In the other rounds it is lowered
        from the free count to zero after acceptance, and every write must be answered OKAY.
      - 
+   * - ``same_id_write_order``
+     - Six rounds of six writes on one ID, accepted back to back while metadata reads are
+       held 300 cycles: writes to a broken cold page and to zero pages with no frame above
+       the reserve, which end in SLVERR, alternate with hot writes. A B carries no address,
+       so the alternating responses show the order. Every B must match the model's response
+       for the oldest open write of the ID, come after the B of the write before it, and the
+       first hot write must wait more than 200 cycles in every round.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.

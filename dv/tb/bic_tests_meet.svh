@@ -21,6 +21,7 @@
       "reset_mid_command": reset_mid_command();
       "flush_in_fatal": flush_in_fatal();
       "reserve_raised_pending": reserve_raised_pending();
+      "same_id_write_order": same_id_write_order();
       default: found = 0;
     endcase
   endtask
@@ -1323,5 +1324,54 @@
       end else expect_error_count(0, 0, what);
       foreach (writes[i]) read_now(line_addr(longint'(writes[i].addr >> 12), 0), 63);
     end
+    env.flush_and_check();
+  endtask
+
+  // Writes on one ID alternate between writes that fail late (the promotion of a broken page, or a fill refused once
+  // its metadata read, held 300 cycles, returns) and hot writes that could finish at once. B carries no address, so
+  // the alternating responses are what make the per-ID order visible: every B must match the model's response for
+  // the oldest open write of the ID, and the Bs of the ID must come in acceptance order.
+  task automatic same_id_write_order();
+    int blocks[$];
+    bit [31:0] free;
+    int unsigned slow_first = 0;
+    cold_start(1024, 64, 48);
+    preload_corrupt(300, 4, blocks);
+    quiet_knobs();
+    materialize(10, 4);
+    apb.read(REG_FREE_COUNT, free);
+    set_reserve(free);
+    mem.add_slow(longint'(layout.meta_base) * 512, longint'(layout.host_pages) * 16);
+    mem.slow_extra = 300;
+    for (int round = 0; round < 6 && !stop_requested; round++) begin
+      host_txn txns[$];
+      for (int k = 0; k < 6; k++) begin
+        host_txn txn;
+        longint unsigned broken = 300 + CORRUPT_OFFSET + round;
+        if (k == 0) txn = make_write(line_addr(broken, 16 * ((blocks[broken-301] + 1) % 4) + k), 0, BURST_INCR, 5);
+        else if (k % 2 == 0) txn = make_write(line_addr(500 + 8 * round + k, 3), k / 2, BURST_INCR, 5);
+        else txn = make_write(line_addr(10 + k % 4, 8 * round + k), k % 3, BURST_INCR, 5, 1);
+        host.submit(txn);
+        txns.push_back(txn);
+      end
+      foreach (txns[i]) begin
+        string what = $sformatf("round %0d, write %0d on ID 5", round, i);
+        wait_txn(txns[i]);
+        if (!txns[i].done) tb_error($sformatf("%s: not answered", what));
+        check_txn_resp(txns[i], i % 2 ? RESP_OKAY : RESP_SLVERR, what);
+        if (i > 0 && txns[i].done_cycle <= txns[i-1].done_cycle)
+          tb_error($sformatf("%s: B at %0d, not after the B of the write before at %0d", what, txns[i].done_cycle,
+                             txns[i-1].done_cycle));
+      end
+      if (txns[1].done_cycle - txns[1].accept_cycle > 200) slow_first++;
+      tb_note($sformatf("round %0d: B of writes 0, 1 and 5 at %0d, %0d and %0d cycles after acceptance", round,
+                        txns[0].done_cycle - txns[0].accept_cycle, txns[1].done_cycle - txns[1].accept_cycle,
+                        txns[5].done_cycle - txns[5].accept_cycle));
+    end
+    mem.slow.delete();
+    mem.slow_extra = 0;
+    set_reserve(0);
+    if (slow_first < 6) tb_error($sformatf("the first hot write waited on the failing write in only %0d of 6 rounds",
+                                           slow_first));
     env.flush_and_check();
   endtask
