@@ -403,7 +403,8 @@ Review findings and targets
      - Reset asserted for 2 to 6 cycles up to 3,000 cycles into INIT of a 1 MB metadata
        region, and up to 300 cycles into a FLUSH whose metadata writes are held 400 cycles,
        two rounds each. A second INIT written during either command, and a second FLUSH
-       written during FLUSH, must be refused with ``CMD_REFUSED`` first. After reset
+       written during FLUSH, must be refused with ``CMD_REFUSED``, and a write of
+       ``HOST_PAGES`` during FLUSH must be ignored. After reset
        ``STATUS`` reads 0x1 and ``CTRL``, ``IRQ_STATUS``, ``ERR_COUNT``, ``HOST_PAGES`` and
        ``FREE_COUNT(0)`` read zero, and a write is rejected with ``DISABLED``. A new INIT
        then clears the pages, and random traffic passes the DRAM image check.
@@ -412,7 +413,8 @@ Review findings and targets
      - A write-back error enters the fatal state, and with ENABLE clear and the block idle
        FLUSH is written. It must show ``FLUSH_BUSY`` with ``FATAL``, end with ``IDLE`` and
        ``FATAL`` still set, raise ``CMD_DONE`` alone and log nothing. Requests then still get
-       SLVERR with cause ``FATAL_STATE``, and INIT leaves the fatal state.
+       SLVERR with cause ``FATAL_STATE``, also once ENABLE has been set again, and INIT
+       leaves the fatal state.
      - L5
    * - ``reserve_raised_pending``
      - Six rounds of three writes to new zero pages whose metadata reads are held 300
@@ -582,7 +584,7 @@ is checked by the tests below.
      - ``fatal_wb``, ``fatal_spill``, ``fatal_refill``, ``fatal_wb_record``,
        ``fatal_stops_migration``, ``fatal_spill_stops_migration``, ``flush_in_fatal``
    * - layout registers held while enabled or busy
-     - ``regs_access``, ``layout_lock``
+     - ``regs_access``, ``layout_lock``, ``reset_mid_command``
    * - ``HOST_PAGES``, ``DRAM_PAGES`` and their limits
      - ``init_bad_layout``, ``init_mem_error``, ``err_burst``, ``demote_one_mb``
    * - ``META_BASE``, ``POOL_BASE``, ``POOL_COUNT``, ``STACK_BASE``

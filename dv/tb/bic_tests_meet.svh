@@ -1210,6 +1210,8 @@
         expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_INIT, 0, {what, ", INIT during FLUSH"}, 0);
         apb.write(REG_CMD, 32'(1) << CMD_FLUSH);
         expect_last_error(CAUSE_CMD_REFUSED, 32'(1) << CMD_FLUSH, 0, {what, ", FLUSH during FLUSH"}, 0);
+        apb.write(REG_HOST_PAGES, layout.host_pages + 8);
+        expect_reg(REG_HOST_PAGES, '1, layout.host_pages, {what, ", HOST_PAGES written during FLUSH"});
       end
       env.pulse_reset($urandom_range(6, 2));
       mem.slow.delete();
@@ -1236,7 +1238,8 @@
   endtask
 
   // A FLUSH written in the fatal state, with ENABLE clear and the block idle, is accepted, runs to its end and sets
-  // CMD_DONE without a record, and the block stays in the fatal state until INIT.
+  // CMD_DONE without a record, and the block stays in the fatal state until INIT. ENABLE can then be set, and
+  // requests are still refused.
   task automatic flush_in_fatal();
     host_txn txn;
     bit [31:0] status;
@@ -1275,6 +1278,12 @@
     irq_status_expect(5'h1f, 5'(1 << IRQ_CMD_DONE), "FLUSH in the fatal state");
     expect_error_count(0, 0, "FLUSH in the fatal state");
     fatal_requests("after FLUSH in the fatal state");
+
+    // ENABLE can be set in the fatal state, and requests are still refused with FATAL_STATE
+    env.set_enable(1);
+    fatal_requests("with ENABLE set in the fatal state");
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
 
     bm_set_fatal(0);
     env.start();
