@@ -430,6 +430,14 @@ Review findings and targets
        for the oldest open write of the ID, come after the B of the write before it, and the
        first hot write must wait more than 200 cycles in every round.
      - 
+   * - ``policy_reserve_race``
+     - 48 cold pages at a promotion threshold of 0. One read of a page starts its policy
+       promotion, ``FRAME_RESERVE`` is raised to the free count 0 to 47 cycles after the
+       read is accepted, and a write to the page follows at once. Whether the promotion is
+       not started, takes its frame or is refused depends on the delay and is not visible,
+       so every case must end the same way: the write OKAY, counter 10 up by exactly one, no
+       migration aborted and no error record. The write latencies are printed by delay.
+     - 
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.

@@ -22,6 +22,7 @@
       "flush_in_fatal": flush_in_fatal();
       "reserve_raised_pending": reserve_raised_pending();
       "same_id_write_order": same_id_write_order();
+      "policy_reserve_race": policy_reserve_race();
       default: found = 0;
     endcase
   endtask
@@ -1382,5 +1383,56 @@
     set_reserve(0);
     if (slow_first < 6) tb_error($sformatf("the first hot write waited on the failing write in only %0d of 6 rounds",
                                            slow_first));
+    env.flush_and_check();
+  endtask
+
+  // One read of a cold page at a promotion threshold of 0 starts its policy promotion, FRAME_RESERVE is raised to the
+  // free count 0 to 47 cycles after that read is accepted, and a write to the page follows at once. Depending on the
+  // delay the promotion is not started, takes its frame, or has its frame request refused and leaves the page to the
+  // write's own promotion. In every case the write is OKAY, the page is promoted once, and nothing is logged.
+  task automatic policy_reserve_race();
+    localparam int unsigned ROUNDS = 48;
+    longint unsigned pages[$];
+    string latency = "";
+    bit [31:0] free;
+    cold_start(1024, 96, 48);
+    for (int set = 0; set < 6; set++) preload_corpora(100 + 10 * set, 41 + set);
+    foreach (cold_pages[i]) pages.push_back(cold_pages[i]);
+    quiet_knobs();
+    apb.write(REG_THRESH, 32'h0);
+    for (int round = 0; round < ROUNDS && !stop_requested; round++) begin
+      longint unsigned page = pages[round];
+      longint unsigned promoted[2];
+      longint unsigned aborted[2];
+      host_txn read;
+      host_txn write;
+      string what = $sformatf("round %0d, page %0d", round, page);
+      read_stat(STAT_PROMOTE, promoted[0]);
+      read_stat(STAT_MIG_ERROR, aborted[0]);
+      apb.write(REG_ERR_CLEAR, 1);
+      apb.read(REG_FREE_COUNT, free);
+      read = make_read(line_addr(page, 20), 0, BURST_INCR, 3);
+      write = make_write(line_addr(page, 33), 0, BURST_INCR, 4, 1);
+      host.submit(read);
+      while (!read.accepted && !stop_requested) @(posedge env.host_vif.clk);
+      env.wait_cycles(round);
+      apb.write(REG_FRAME_RESERVE, free);
+      host.submit(write);
+      wait_txn(read);
+      wait_txn(write);
+      if (!write.done) tb_error($sformatf("%s: write not answered", what));
+      check_txn_resp(write, RESP_OKAY, what);
+      latency = {latency, $sformatf(" %0d", write.done_cycle - write.accept_cycle)};
+      env.wait_cycles(1500);
+      apb.write(REG_FRAME_RESERVE, 0);
+      read_stat(STAT_PROMOTE, promoted[1]);
+      read_stat(STAT_MIG_ERROR, aborted[1]);
+      if (promoted[1] - promoted[0] != 1)
+        tb_error($sformatf("%s: %0d promotions committed", what, promoted[1] - promoted[0]));
+      if (aborted[1] != aborted[0]) tb_error($sformatf("%s: %0d migrations aborted", what, aborted[1] - aborted[0]));
+      expect_error_count(0, 0, what);
+      read_now(line_addr(page, 0), 63);
+    end
+    tb_note({"write latencies by delay of the reserve write:", latency});
     env.flush_and_check();
   endtask
