@@ -438,6 +438,14 @@ Review findings and targets
        so every case must end the same way: the write OKAY, counter 10 up by exactly one, no
        migration aborted and no error record. The write latencies are printed by delay.
      - 
+   * - ``policy_abort_write``
+     - Six broken cold pages at a promotion threshold of 0 with their extent reads held 400
+       cycles. A read of a good block starts a policy promotion that fails validation, and a
+       write of that block follows, once the extent has been read twice (the read's fetch
+       and the promotion's), with a read of the written line behind it. The write must get
+       SLVERR and the read OKAY with the decoded data, accepted before the write's B. At
+       least one migration must abort and ``ERR_COUNT`` must be at least 2.
+     - L2
 
 ``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
 ``MEASURE`` lines. A figure below its target fails the test.

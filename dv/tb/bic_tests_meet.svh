@@ -23,6 +23,7 @@
       "reserve_raised_pending": reserve_raised_pending();
       "same_id_write_order": same_id_write_order();
       "policy_reserve_race": policy_reserve_race();
+      "policy_abort_write": policy_abort_write();
       default: found = 0;
     endcase
   endtask
@@ -1434,5 +1435,64 @@
       read_now(line_addr(page, 0), 63);
     end
     tb_note({"write latencies by delay of the reserve write:", latency});
+    env.flush_and_check();
+  endtask
+
+  // A read of a good block of a broken cold page, at a promotion threshold of 0 and with the extent reads held 400
+  // cycles, starts a policy promotion that will fail validation. A write of that good block follows, and a read of
+  // the written line behind it. The write waits on the promotion, or starts its own once that has aborted, and gets
+  // SLVERR with cause STREAM either way. The read behind it is answered OKAY with the decoded data. On seed 1 one
+  // migration aborted per page, so every write waited on the policy promotion.
+  task automatic policy_abort_write();
+    int blocks[$];
+    longint unsigned aborted[2];
+    cold_start(1024, 64, 48);
+    preload_corrupt(300, 5, blocks);
+    quiet_knobs();
+    apb.write(REG_THRESH, 32'h0);
+    for (int kind = CORRUPT_OFFSET; kind <= CORRUPT_ENDS_WITH_MATCH && !stop_requested; kind++) begin
+      longint unsigned page = 300 + kind;
+      int unsigned line = 16 * ((blocks[kind-1] + 2) % 4) + 5;
+      int unsigned length;
+      longint unsigned extent = env.block_addr(page, 0, length);
+      host_txn write;
+      host_txn read;
+      bit [31:0] count;
+      string what = $sformatf("page %0d, broken block %0d", page, blocks[kind-1]);
+      read_stat(STAT_MIG_ERROR, aborted[0]);
+      apb.write(REG_ERR_CLEAR, 1);
+      mem.add_slow(extent, CLASS_BYTES[env.cold_class_of[page]]);
+      mem.slow_extra = 400;
+      mem.set_watch(extent, CLASS_BYTES[env.cold_class_of[page]]);
+      read_now(line_addr(page, line), 0, BURST_INCR, 2);
+
+      // the read's own fetch and the promotion's first fetch must both be out before the write
+      write = make_write(line_addr(page, line), 0, BURST_INCR, 3, 1);
+      read = make_read(line_addr(page, line), 0, BURST_INCR, 4);
+      host.submit(write);
+      while (!write.accepted && !stop_requested) @(posedge env.host_vif.clk);
+      if (mem.watch_reads < 2) tb_error($sformatf("%s: %0d extent reads before the write, no policy promotion", what,
+                                                  mem.watch_reads));
+      host.submit(read);
+      wait_txn(write);
+      wait_txn(read);
+      if (!write.stream_fail) tb_error($sformatf("testbench: %s, the model does not expect the write to fail", what));
+      if (!write.done || !read.done) tb_error($sformatf("%s: write done %0d, read done %0d", what, write.done, read.done));
+      check_txn_resp(write, RESP_SLVERR, what);
+      check_txn_resp(read, RESP_OKAY, {what, ", read behind the write"});
+      if (read.accept_cycle >= write.done_cycle) tb_error($sformatf("%s: the read was accepted after the write's B", what));
+      mem.slow.delete();
+      mem.slow_extra = 0;
+      env.wait_cycles(200);
+      read_stat(STAT_MIG_ERROR, aborted[1]);
+      apb.read(REG_ERR_COUNT, count);
+      tb_note($sformatf("%s: write accepted at %0d and answered at %0d, %0d migrations aborted, ERR_COUNT %0d", what,
+                        write.accept_cycle, write.done_cycle, aborted[1] - aborted[0], count[15:0]));
+      if (aborted[1] == aborted[0]) tb_error($sformatf("%s: no migration aborted", what));
+      if (count[15:0] < 2) tb_error($sformatf("%s: ERR_COUNT %0d, expected the migration's and the write's records", what,
+                                              count[15:0]));
+    end
+    apb.write(REG_THRESH, 32'h3f);
+    for (int kind = CORRUPT_OFFSET; kind <= CORRUPT_ENDS_WITH_MATCH; kind++) read_now(line_addr(300 + kind, 0), 63);
     env.flush_and_check();
   endtask
