@@ -849,10 +849,20 @@ Layout
 ``syn/config.mk`` and ``syn/constraint.sdc``, because the flow takes a block whole only up
 to about 40,000 cells. Each layout is a row of ``syn/pnr_units.txt``, which gives its name,
 module, core utilization and module parameters. The parameters are passed to the flow as
-``VERILOG_TOP_PARAMS`` and are those of the instance in the block. A unit past 40,000 cells
-is laid out by its sub-units, and the logic of the unit's own module around them is not laid
-out. After routing, ``scripts/pnr_corners.tcl`` times each layout at WC and BC and counts
-unrouted nets, and ``scripts/pnr_report.sh`` prints one line per layout.
+``VERILOG_TOP_PARAMS`` and are those of the instance in the block, except in the rows at a
+reduced size. A unit past 40,000 cells is laid out by its sub-units, and the logic of the
+unit's own module around them is not laid out. A sub-unit past 40,000 cells is laid out
+with a smaller count (entries or sets), which the table below gives.
+
+After routing, ``scripts/pnr_corners.tcl`` times each layout at WC and BC on its own from
+the extracted parasitics, and counts unrouted nets, cells (filler cells left out) and area.
+``scripts/pnr_report.sh`` prints one line per layout from these figures and the router's
+DRC count. A layout passes when every net is routed, the router reports no DRC violation
+and the setup and hold slack is at least 0 at both corners. The script fails when a report
+is missing, a figure is missing or a line cannot be read. The flow's own timing reports
+after each stage are switched off (``SKIP_REPORT_METRICS``), because they trace every path
+from the inputs, which took about ten minutes per stage on the memory port and decides
+nothing.
 
 The input and output delays are given from the clock pin of one flop of the layout
 (``-reference_pin``), because the flops that drive and capture the ports in the neighbouring
@@ -1070,6 +1080,24 @@ flow's synthesis of each module alone.
      - 189
      - 792
      - 40
+   * - ``bic_hazard_table``
+     - ``ENTRIES=32``
+     - 35,745
+     - 492
+     - 4,740
+     - 40
+   * - ``bic_meta_store``
+     - ``SETS=256``
+     - 29,593
+     - 1,001
+     - 11,336
+     - 20
+   * - ``bic_policy_cand``
+     - ``ENTRIES=64``
+     - 21,168
+     - 99
+     - 2,993
+     - 40
 
 The copy unit was laid out by ``make pnr`` on the tree that added the port timing from a
 flop. It met every check, as shown below. The other layouts of the table have not been run
@@ -1094,28 +1122,51 @@ edge).
      - 0
      - 0
 
-Four sub-units are past 40,000 cells and have no parameter that sets a count, so
-``make pnr`` cannot take them yet. A layout at a reduced size needs one of their counts (for
-example the tags of the hazard table or the sets of the metadata store) made a parameter.
+Four sub-units are past 40,000 cells. Three of them have a count parameter whose default is
+the size in the block, so they can be laid out at a reduced count. The cells are those of
+``make synth`` of the module alone with ``SYNTH_HIERARCHICAL=1``, at the default and at the
+reduced count, and differ by up to 4 % from the cells given elsewhere in this section. The
+RAM wrappers place a RAM below 4,096 bits in flops, which limits how far a count can
+usefully be reduced. At 32 entries the two field copies of the hazard table are flops (about
+8,650 cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
 
 .. list-table::
    :header-rows: 1
 
    * - Sub-unit
      - Unit
+     - Parameter
      - Cells
-   * - ``bic_lz4_dec_exec``
-     - LZ4 decompressor
-     - 48,717
+     - Reduced count
+     - Cells at reduced count
    * - ``bic_hazard_table``
      - host port
-     - 74,722
+     - ``ENTRIES`` (128)
+     - 72,770
+     - 32
+     - 35,745
    * - ``bic_meta_store``
      - metadata cache
-     - 59,995
+     - ``SETS`` (512)
+     - 59,381
+     - 256
+     - 29,593
    * - ``bic_policy_cand``
      - policy unit
-     - 75,305
+     - ``ENTRIES`` (256)
+     - 77,628
+     - 64
+     - 21,168
+
+Each count must be a power of two. The hazard table needs at least 16 entries, so that an
+entry index holds a miss or slot number, and the candidate table at least 64, because its
+minimum search reduces by eight twice. Slot numbers of the candidate table and the tags of
+the metadata store keep the widths of the full-size block. A reduced build is synthesized and
+laid out only, and no test runs it.
+
+The executor of the decompressor (``bic_lz4_dec_exec``, 48,717 cells) has no such count.
+Its 16 lanes and its 16 history banks per read port are set by the 16-byte window, and its
+four runs and two read ports by the plan of the decompressor package.
 
 Cold tier connections
 ---------------------

@@ -227,6 +227,31 @@ module bic_gl_tb;
     cycle <= cycle + 1;
   end
 
+  // waveform of one scope over a window of cycles, for tracing an X back to its source
+`ifndef GL_DUMP_SCOPE
+`define GL_DUMP_SCOPE u_top
+`endif
+  initial begin
+    string dump_file;
+    int dump_from;
+    int dump_to;
+
+    if ($value$plusargs("gl_dump=%s", dump_file)) begin
+      if (!$value$plusargs("gl_dump_from=%d", dump_from)) dump_from = 0;
+      if (!$value$plusargs("gl_dump_to=%d", dump_to)) dump_to = 0;
+      wait (cycle >= dump_from);
+      $dumpfile(dump_file);
+      $dumpvars(0, `GL_DUMP_SCOPE);
+      $display("dump from cycle %0d to %s", cycle, dump_file);
+      if (dump_to > dump_from) begin
+        wait (cycle >= dump_to);
+        $dumpflush;
+        $display("GL STOP: dump window ended at cycle %0d", cycle);
+        $finish;
+      end
+    end
+  end
+
   // DRAM model: reads answered in order after a fixed latency, writes applied as their beats arrive
   logic [DATA_W-1:0] dram[DRAM_LINES];
   logic [MEM_ID_W-1:0] ar_id[QUEUE_DEPTH];
@@ -528,10 +553,12 @@ module bic_gl_tb;
     logic [7:0] len;
     logic [47:0] addr;
     int start;
+    int op_errors;
 
     for (int op = 0; op < OP_DEPTH; op++) begin
       {kind, resp, len, addr} = ops[op];
       start = cycle;
+      op_errors = errors;
       if (kind === 4'(OP_END)) return;
       if (kind === 4'(OP_WRITE)) host_write(op, addr[HOST_ADDR_W-1:0], len, resp[RESP_W-1:0]);
       else if (kind === 4'(OP_READ)) host_read(op, addr[HOST_ADDR_W-1:0], len, resp[RESP_W-1:0]);
@@ -539,8 +566,8 @@ module bic_gl_tb;
         fail($sformatf("operation %0d unreadable", op));
         return;
       end
-      $display("op %0d %s of %0d beats at %h, resp %0d, %0d cycles", op, kind === 4'(OP_WRITE) ? "write" : "read",
-               len + 1, addr, resp, cycle - start);
+      $display("op %0d %s: %s of %0d beats at %h, resp %0d, %0d cycles", op, errors == op_errors ? "PASS" : "FAIL",
+               kind === 4'(OP_WRITE) ? "write" : "read", len + 1, addr, resp, cycle - start);
     end
     fail("operation list has no end");
   endtask
