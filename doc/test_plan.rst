@@ -419,10 +419,10 @@ Review findings and targets
      - 
    * - ``flush_in_fatal``
      - A write-back error enters the fatal state, and with ENABLE clear and the block idle
-       FLUSH is written. It must show ``FLUSH_BUSY`` with ``FATAL``, end with ``IDLE`` and
-       ``FATAL`` still set, raise ``CMD_DONE`` alone and log nothing. Requests then still get
-       SLVERR with cause ``FATAL_STATE``, also once ENABLE has been set again, and INIT
-       leaves the fatal state.
+       FLUSH is written. It must show ``FLUSH_BUSY`` with ``FATAL``, end with ``IDLE``,
+       ``INITIALIZED`` and ``FATAL`` still set, raise ``CMD_DONE`` alone and log nothing.
+       Requests then still get SLVERR with cause ``FATAL_STATE``, also once ENABLE has
+       been set again, and INIT leaves the fatal state.
      - L5
    * - ``reserve_raised_pending``
      - Six rounds of three writes to new zero pages whose metadata reads are held 300

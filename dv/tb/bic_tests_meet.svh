@@ -1277,6 +1277,7 @@
     env.wait_status(ST_IDLE, 1);
     apb.read(REG_STATUS, status);
     if (!status[ST_FATAL]) tb_error($sformatf("STATUS %h after FLUSH, the fatal state was left", status));
+    if (!status[ST_INITIALIZED]) tb_error($sformatf("STATUS %h after FLUSH in the fatal state, INITIALIZED clear", status));
     irq_status_expect(5'h1f, 5'(1 << IRQ_CMD_DONE), "FLUSH in the fatal state");
     expect_error_count(0, 0, "FLUSH in the fatal state");
     fatal_requests("after FLUSH in the fatal state");
