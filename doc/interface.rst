@@ -552,6 +552,10 @@ no defined image. FLUSH is also accepted in the fatal state, under the condition
 Commands. It runs to its end without an error record and sets ``IRQ_STATUS.CMD_DONE``, the
 block stays in the fatal state, and DRAM again holds no defined image.
 
+The fatal state leaves ``STATUS.INITIALIZED`` set, so ``CTRL.ENABLE`` can still be cleared
+and set under the rules given in Commands. Host requests are rejected with cause
+``FATAL_STATE`` whatever its value.
+
 Reset
 -----
 
@@ -946,7 +950,13 @@ The following cases have a defined outcome.
        refused or aborted, that write has no effect and the read is answered as if the write
        had not been made, with no error record of its own.
    * - a write to a page whose zero-page fill or promotion is in progress
-     - waits for the migration and is then performed on the new frame
+     - waits for the migration and is then performed on the new frame. A write that looks up
+       the page after a refused or aborted fill or promotion has ended starts a new one,
+       and whether a write accepted while the migration ends waits on it or starts a new
+       one is free.
+   * - writes that need a zero-page fill or promotion while eight migrations are in flight
+     - the block runs at most eight migrations at a time. Such a write waits until one
+       ends and then starts its own, and it is never refused for want of a migration.
    * - a policy promotion or demotion offered for a page that a migration already holds, or
        for a page that has left the tier it was offered from
      - the offer is dropped, so a page is in at most one migration at a time and each
@@ -956,11 +966,15 @@ The following cases have a defined outcome.
        page's new location after it, and the demotion goes on (counter 12 counts writes
        only)
    * - a write to a page being demoted
-     - performed on the frame, the demotion is abandoned and the page stays hot
-   * - frame requests of several fills or promotions in flight together
+     - performed on the frame, the demotion is abandoned and the page stays hot. A write
+       that looks up the page after the demotion has written the metadata entry is a
+       write to a cold or zero page.
+   * - frame requests of several fills or promotions, or extent requests of several
+       demotions, in flight together
      - decided one at a time, each against the free count that the earlier grants and
        releases left, in an order that is free, so where frames run out it is free which
-       of two writes in flight together gets SLVERR
+       of two writes in flight together gets SLVERR, and where 3 KB extents run out it is
+       free which demotion is refused
    * - a frame or extent released by a migration and a request for one
      - the item counts as free, in ``FREE_COUNT`` and for the refusal rules alike, from
        a cycle after the releasing migration has written the metadata entry, and the
