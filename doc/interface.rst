@@ -502,9 +502,10 @@ cache and clears the fatal state. An accepted INIT first clears ``STATUS.INITIAL
 
 ``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set and no command is busy.
 A write that sets it at another time is ignored and logged (cause ``CMD_REFUSED``). While ENABLE is clear, every new host request is rejected
-with SLVERR, requests already accepted finish, and no migration is started. Migrations in
-flight when ENABLE is cleared finish as well, so ``STATUS.IDLE`` is set only once they
-have ended.
+with SLVERR, requests already accepted finish, and no policy migration is started. A
+zero-page fill or promotion that an accepted write needs is still started, so the write
+completes as it would have with ENABLE set. Migrations in flight when ENABLE is cleared
+finish as well, so ``STATUS.IDLE`` is set only once they have ended.
 
 FLUSH writes every dirty metadata entry back to DRAM and spills every cached free pointer to
 its stack. It is accepted under the same conditions as INIT, and only after an INIT has
@@ -547,14 +548,21 @@ extent ends without one, and a write waiting on it gets SLVERR with cause
 changes no host data. A write waiting on it is answered when it ends, by the request
 pipeline, with SLVERR and a record of cause ``FATAL_STATE``. A write-back or spill error during FLUSH enters the fatal state, and
 the FLUSH still runs to its end and sets ``IRQ_STATUS.CMD_DONE``, after which DRAM holds
-no defined image.
+no defined image. FLUSH is also accepted in the fatal state, under the conditions given in
+Commands. It runs to its end without an error record and sets ``IRQ_STATUS.CMD_DONE``, the
+block stays in the fatal state, and DRAM again holds no defined image.
+
+The fatal state leaves ``STATUS.INITIALIZED`` set, so ``CTRL.ENABLE`` can still be cleared
+and set under the rules given in Commands. Host requests are rejected with cause
+``FATAL_STATE`` whatever its value.
 
 Reset
 -----
 
 The block has one clock and one reset. Reset returns all on-chip state to idle, clears
-every register to its reset value and loses dirty metadata and cached free pointers.
-Software must run INIT after every reset. INIT also clears host-visible memory to zeros.
+every register to its reset value and loses dirty metadata and cached free pointers. An
+INIT or FLUSH in progress is abandoned and leaves DRAM partly written. Software must run
+INIT after every reset. INIT also clears host-visible memory to zeros.
 The host and memory interconnect are reset together with the block, as AXI requires. Every
 output comes from a register or from logic on registers, and no input reaches an output in
 the same cycle. From the first clock edge at which ``i_rst_n`` is sampled low until it is
@@ -938,23 +946,43 @@ The following cases have a defined outcome.
    * - a read of a page whose zero-page fill or promotion is in progress
      - served from the old location (zeros or the compressed data), except that a read
        whose line range overlaps that of an earlier write waiting on the migration waits
-       for that write and is then served from the new frame
+       for that write and is then served from the new frame. When the fill or promotion is
+       refused or aborted, that write has no effect and the read is answered as if the write
+       had not been made, with no error record of its own.
    * - a write to a page whose zero-page fill or promotion is in progress
-     - waits for the migration and is then performed on the new frame
+     - waits for the migration and is then performed on the new frame. A write that looks up
+       the page after a refused or aborted fill or promotion has ended starts a new one,
+       and whether a write accepted while the migration ends waits on it or starts a new
+       one is free.
+   * - writes that need a zero-page fill or promotion while eight migrations are in flight
+     - the block runs at most eight migrations at a time. Such a write waits until one
+       ends and then starts its own, and it is never refused for want of a migration.
+   * - a policy promotion or demotion offered for a page that a migration already holds, or
+       for a page that has left the tier it was offered from
+     - the offer is dropped, so a page is in at most one migration at a time and each
+       promotion counts once in statistics counter 10
    * - a read of a page being demoted
      - served from the frame until the demotion writes the metadata entry and from the
        page's new location after it, and the demotion goes on (counter 12 counts writes
        only)
    * - a write to a page being demoted
-     - performed on the frame, the demotion is abandoned and the page stays hot
-   * - frame requests of several fills or promotions in flight together
+     - performed on the frame, the demotion is abandoned and the page stays hot. A write
+       that looks up the page after the demotion has written the metadata entry is a
+       write to a cold or zero page.
+   * - frame requests of several fills or promotions, or extent requests of several
+       demotions, in flight together
      - decided one at a time, each against the free count that the earlier grants and
        releases left, in an order that is free, so where frames run out it is free which
-       of two writes in flight together gets SLVERR
+       of two writes in flight together gets SLVERR, and where 3 KB extents run out it is
+       free which demotion is refused
    * - a frame or extent released by a migration and a request for one
      - the item counts as free, in ``FREE_COUNT`` and for the refusal rules alike, from
        a cycle after the releasing migration has written the metadata entry, and the
        choice of that cycle is free
+   * - requests to one page, or to pages of one metadata line, that wait on a metadata read
+       that fails
+     - every one is answered with SLVERR (cause ``META_FILL``). A request that looks the
+       page up after the failure starts a new read.
    * - INIT or FLUSH while host traffic or migrations are in flight
      - refused and logged, nothing changes
    * - a host request while ENABLE is clear
