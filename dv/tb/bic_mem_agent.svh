@@ -70,6 +70,13 @@ class mem_agent;
   int unsigned slow_extra;
   mem_range watch;
 
+  // One write into hold_range that carries nonzero data is answered hold_cycles late. A fill writes only zeros, so
+  // this holds the B of the host write that follows it into the same frame and no beat of the fill.
+  mem_range hold_range;
+  int unsigned hold_cycles;
+  mem_write_txn held_write;
+  longint held_b_cycle;
+
   // failed transfers, as burst start and the cycle of the error response
   longint unsigned failed_read_burst[$];
   longint unsigned failed_read_beat[$];
@@ -89,6 +96,8 @@ class mem_agent;
   longint watch_last_r_cycle;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
+  int unsigned reads_outstanding_max;
+  int unsigned writes_outstanding_max;
   int unsigned read_errors_sent;
   int unsigned write_errors_sent;
 
@@ -132,6 +141,8 @@ class mem_agent;
     end
     reads_outstanding = 0;
     writes_outstanding = 0;
+    hold_range = null;
+    held_write = null;
     prev_arvalid = 0;
     prev_awvalid = 0;
     prev_wvalid = 0;
@@ -164,6 +175,13 @@ class mem_agent;
     watch_writes = 0;
     watch_r_beats = 0;
     watch_last_r_cycle = -1;
+  endfunction
+
+  function automatic void hold_data_write(longint unsigned low, longint unsigned bytes, int unsigned cycles);
+    hold_range = new(low, low + bytes, "hold");
+    hold_cycles = cycles;
+    held_write = null;
+    held_b_cycle = -1;
   endfunction
 
   function automatic void clear_errors();
@@ -254,6 +272,12 @@ class mem_agent;
     end
   endfunction
 
+  function automatic line_t strobe_mask(strobe_t strobe);
+    line_t mask;
+    for (int i = 0; i < 64; i++) mask[8*i+:8] = {8{strobe[i]}};
+    return mask;
+  endfunction
+
   function automatic void complete_write(mem_write_txn txn);
     txn.resp = RESP_OKAY;
     foreach (txn.last_seen[i])
@@ -263,6 +287,15 @@ class mem_agent;
       if (in_ranges(write_errors, longint'(txn.addr) + 64 * i)) txn.resp = RESP_SLVERR;
     txn.ready_cycle = (txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle) + latency +
         extra_delay(txn.len) + write_extra + slow_delay(txn.addr, txn.len);
+    if (hold_range != null && held_write == null && longint'(txn.addr) >= hold_range.low &&
+        longint'(txn.addr) < hold_range.high && txn.data.size() > 0) begin
+      bit nonzero = 0;
+      foreach (txn.data[i]) if ((txn.data[i] & strobe_mask(txn.strobe[i])) != '0) nonzero = 1;
+      if (nonzero) begin
+        txn.ready_cycle += hold_cycles;
+        held_write = txn;
+      end
+    end
     writes.push_back(txn);
   endfunction
 
@@ -310,6 +343,7 @@ class mem_agent;
         failed_write_len.push_back(txn.len);
         failed_write_cycle.push_back(cycle);
       end
+      if (txn == held_write) held_b_cycle = cycle;
       write_id_busy[txn.id] = 0;
       write_active = null;
       write_presented = 0;
@@ -358,7 +392,7 @@ class mem_agent;
       reads.push_back(txn);
       if (trace) tb_note($sformatf("mem AR id %0d addr %h len %0d", txn.id, txn.addr, txn.len));
       ar_count++;
-      reads_outstanding++;
+      if (++reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
     end
 
     if (vif.awvalid && vif.awready) begin
@@ -372,7 +406,7 @@ class mem_agent;
       txn.aw_cycle = cycle;
       aw_count++;
       if (trace) tb_note($sformatf("mem AW id %0d addr %h len %0d", txn.id, txn.addr, txn.len));
-      writes_outstanding++;
+      if (++writes_outstanding > writes_outstanding_max) writes_outstanding_max = writes_outstanding;
       while (orphan_data.size() > 0 && txn.data.size() <= txn.len) begin
         txn.data.push_back(orphan_data.pop_front());
         txn.strobe.push_back(orphan_strobe.pop_front());
