@@ -249,9 +249,7 @@ behind a younger write to the other line, and claims a second fill with it.
 
 Each counterexample gives a test for the top-level testbench. The memory
 model must be able to delay a chosen write B while it answers reads at once.
-The last column names the tests of the test list that cover each case. The
-demotion of a filled zero page and a policy promotion met by a host write have
-no directed test of their own.
+The last column names the tests of the test list that cover each case.
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +274,7 @@ no directed test of their own.
        replayed write's B is held and a demotion of P is admitted. Read
        (ID 0) of line 1.
      - P is not committed as a zero page. The read returns the written data.
-     - none directed
+     - ``demote_filled_zero``
    * - two writes one cycle apart
      - Zero page P. Writes (ID 1) to lines 0 and 1 of P accepted in
        consecutive cycles. Repeat on a cold page in extent E with IDs 0
@@ -296,5 +294,5 @@ no directed test of their own.
        over the four cycles around the admission.
      - One migration of P. The write parks on the promotion and replays as a
        hot write. The frame free count falls by one.
-     - none directed (``policy_refused_write`` writes to P 0 to 40 cycles
-       after the read that starts its promotion)
+     - ``policy_promote_write``, ``policy_refused_write`` (writes to P 0 to
+       40 cycles after the read that starts its promotion)

@@ -425,6 +425,8 @@ localparam int MEET_FATAL_FILL = 6;
 localparam int MEET_STAT_CLEAR = 7;
 localparam int MEET_POLICY_REFUSED = 8;
 localparam int MEET_RESET_DEMOTION = 9;
+localparam int MEET_FILLED_DEMOTION = 10;
+localparam int MEET_POLICY_WRITE = 11;
 
 covergroup meet_cg with function sample (int meeting);
   meeting: coverpoint meeting {
@@ -438,5 +440,7 @@ covergroup meet_cg with function sample (int meeting);
     bins counter_clear_with_increment = {MEET_STAT_CLEAR};
     bins write_on_refused_policy_promotion = {MEET_POLICY_REFUSED};
     bins reset_mid_demotion = {MEET_RESET_DEMOTION};
+    bins demotion_of_filled_page_with_write_held = {MEET_FILLED_DEMOTION};
+    bins write_beside_policy_admission = {MEET_POLICY_WRITE};
   }
 endgroup

@@ -14,6 +14,8 @@
       "fatal_mid_fill": fatal_mid_fill();
       "policy_refused_write": policy_refused_write();
       "reset_mid_demotion": reset_mid_demotion();
+      "demote_filled_zero": demote_filled_zero();
+      "policy_promote_write": policy_promote_write();
       default: found = 0;
     endcase
   endtask
@@ -912,4 +914,300 @@
     if (moved == 0) tb_error("no demotion after the resets");
     read_every_line(demote_pages);
     ownership_check("end of test");
+  endtask
+
+  bit filled_watch_on;
+  longint filled_scans[$];
+  longint filled_frame_read;
+
+  // Records each R beat of the page's metadata line that shows the page hot, and the first read of more than one
+  // beat from the frame pool. No host request of the test reads more than one beat of a frame.
+  task automatic filled_watch(longint unsigned page);
+    longint unsigned entry_addr = longint'(layout.meta_base) * 512 + 16 * page;
+    longint unsigned line = entry_addr & ~64'h3f;
+    longint unsigned frame_low = longint'(layout.pool_base[0]) * 512;
+    longint unsigned frame_high = frame_low + longint'(layout.pool_count[0]) * 4096;
+    int unsigned beats_to_line[int unsigned];
+    while (filled_watch_on && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.rvalid && mem.vif.rready && beats_to_line.exists(int'(mem.vif.rid))) begin
+        int unsigned id = int'(mem.vif.rid);
+        if (beats_to_line[id] == 0) begin
+          bit [127:0] entry = mem.vif.rdata[8*int'(entry_addr&63)+:128];
+          if (entry[1:0] == 2'(TIER_HOT)) filled_scans.push_back(cycle);
+          beats_to_line.delete(id);
+        end else if (mem.vif.rlast) beats_to_line.delete(id);
+        else beats_to_line[id]--;
+      end
+      if (mem.vif.arvalid && mem.vif.arready) begin
+        longint unsigned addr = longint'(mem.vif.araddr);
+        if (line >= addr && line <= addr + 64 * longint'(mem.vif.arlen))
+          beats_to_line[int'(mem.vif.arid)] = int'((line - addr) / 64);
+        if (filled_frame_read < 0 && addr >= frame_low && addr < frame_high && mem.vif.arlen != 0)
+          filled_frame_read = cycle;
+      end
+    end
+  endtask
+
+  // A zero page is written on lines 0 and 1 while the scanner runs, and the DRAM model holds the B of that write,
+  // replayed into the new frame after the fill, for 3,000 to 6,000 cycles. Meanwhile the cleaning walk writes the entry back
+  // and the scanner reads it with the page hot and offers the page. The demotion must not read the frame before the
+  // held B, so the page goes cold with the written data and is never committed as a zero page. A read of line 1 is
+  // sent once the scanner has seen the page hot. The meeting counts when a scan before the B showed the page hot and
+  // none came between the B and the demotion's first frame read.
+  task automatic demote_filled_zero();
+    localparam int unsigned ROUNDS = 4;
+    int counters[3] = '{STAT_ZERO_FILL, STAT_DEMOTE, STAT_DEMOTE_ABORT};
+    longint unsigned start[3];
+    longint unsigned now[3];
+    longint held_aw;
+    longint held_b;
+    longint first_scan;
+    int unsigned scans_between;
+    int unsigned met = 0;
+    host_txn write;
+    host_txn read;
+    string what;
+    demote_start(256, 32, 24);
+    quiet_knobs();
+    for (int round = 0; round < ROUNDS && !stop_requested; round++) begin
+      longint unsigned page = 40 + 9 * round;
+      what = $sformatf("round %0d, page %0d", round, page);
+      foreach (counters[i]) read_stat(counters[i], start[i]);
+      mem.hold_data_write(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096,
+                          $urandom_range(6000, 3000));
+      filled_scans.delete();
+      filled_frame_read = -1;
+      filled_watch_on = 1;
+      fork
+        filled_watch(page);
+      join_none
+      demotion_on();
+
+      write = make_write(line_addr(page, 0), 1, BURST_INCR, $urandom_range(15, 1));
+      host.submit(write);
+      for (int waited = 0; mem.held_write == null && waited < 4000 && !stop_requested; waited++)
+        @(posedge env.host_vif.clk);
+      if (mem.held_write == null) tb_error($sformatf("%s: the written lines never reached the frame", what));
+      held_aw = mem.held_write == null ? -1 : mem.held_write.aw_cycle;
+      while (filled_scans.size() == 0 && mem.held_write != null && mem.held_b_cycle < 0 && !stop_requested)
+        @(posedge env.host_vif.clk);
+      read = make_read(line_addr(page, 1), 0, BURST_INCR, 0);
+      host.submit(read);
+      wait_txn(write);
+      wait_txn(read);
+      check_txn_resp(write, RESP_OKAY, what);
+      check_txn_resp(read, RESP_OKAY, what);
+
+      for (int waited = 0; waited < 40000 && !stop_requested; waited += 500) begin
+        read_stat(STAT_DEMOTE, now[1]);
+        read_stat(STAT_DEMOTE_ABORT, now[2]);
+        if (now[1] + now[2] != start[1] + start[2]) break;
+        env.wait_cycles(500);
+      end
+      demotion_off();
+      env.wait_cycles(2000);
+      filled_watch_on = 0;
+      foreach (counters[i]) read_stat(counters[i], now[i]);
+      held_b = mem.held_b_cycle;
+      mem.hold_range = null;
+
+      first_scan = -1;
+      scans_between = 0;
+      foreach (filled_scans[i]) begin
+        if (first_scan < 0 && filled_scans[i] < held_b) first_scan = filled_scans[i];
+        if (filled_scans[i] >= held_b && filled_scans[i] < filled_frame_read) scans_between++;
+      end
+      tb_note($sformatf("%s: write accepted at %0d, its frame AW at %0d and B at %0d, read accepted at %0d, first scan with the page hot at %0d (%0d in all), %0d between the B and the first demotion frame read at %0d, %0d fills, %0d demotions committed and %0d abandoned",
+                        what, write.accept_cycle, held_aw, held_b, read.accept_cycle, first_scan, filled_scans.size(),
+                        scans_between, filled_frame_read, now[0] - start[0], now[1] - start[1], now[2] - start[2]));
+      if (held_b >= 0 && filled_frame_read >= 0 && filled_frame_read < held_b)
+        tb_error($sformatf("%s: the demotion read the frame at %0d, before the B of the write at %0d", what,
+                           filled_frame_read, held_b));
+      if (now[0] - start[0] != 1) tb_error($sformatf("%s: %0d zero-page fills, expected one", what, now[0] - start[0]));
+      if (now[1] - start[1] != 1 || now[2] != start[2])
+        tb_error($sformatf("%s: %0d demotions committed and %0d abandoned, expected one committed", what,
+                           now[1] - start[1], now[2] - start[2]));
+      if (first_scan >= 0 && held_b >= 0 && filled_frame_read >= held_b && scans_between == 0) begin
+        met++;
+        meet_cover.sample(MEET_FILLED_DEMOTION);
+      end
+
+      ownership_check(what);
+      if (entry_tier(page) != TIER_COLD)
+        tb_error($sformatf("%s: page %0d has tier %0d after its demotion, expected cold", what, page, entry_tier(page)));
+      read_every_line('{page});
+    end
+    tb_note($sformatf("%0d of %0d demotions were offered while the write into the filled frame had no B", met, ROUNDS));
+    if (met < ROUNDS)
+      tb_error($sformatf("the demotion met the held write in only %0d of %0d rounds", met, ROUNDS));
+    ownership_check("end of test");
+  endtask
+
+  localparam int CLAIM_NONE = 0;
+  localparam int CLAIM_WRITE = 1;
+  localparam int CLAIM_POLICY = 2;
+  localparam string CLAIM_NAMES[3] = '{"nothing", "the write", "the policy admission"};
+
+  bit fetch_watch_on;
+  longint fetch_first[2];
+  longint unsigned policy_pages[$];
+  longint policy_delays[$];
+  int policy_claims[$];
+
+  // first fetch of block 0 and of block 3 of one extent
+  task automatic fetch_watch(longint unsigned block0_line, longint unsigned block3_line);
+    fetch_first = '{-1, -1};
+    while (fetch_watch_on && !stop_requested) begin
+      @(posedge env.host_vif.clk);
+      if (mem.vif.arvalid && mem.vif.arready) begin
+        if (longint'(mem.vif.araddr) == block0_line && fetch_first[0] < 0) fetch_first[0] = cycle;
+        if (longint'(mem.vif.araddr) == block3_line && fetch_first[1] < 0) fetch_first[1] = cycle;
+      end
+    end
+  endtask
+
+  // One cold page per round is read in block 1 at a promotion threshold of 0, which starts its policy promotion, and
+  // written in block 3 at the given offset from the read, negative for a write sent first.
+  // A promotion fetches its critical block first, block 0 for a policy promotion and the written block for a write
+  // that claims the page, so the first of blocks 0 and 3 fetched tells which request claimed it.
+  task automatic policy_write_round(int offset, output int claim);
+    int counters[4] = '{STAT_PROMOTE, STAT_WRITE_COLD, STAT_WRITE_HOT, STAT_MIG_ERROR};
+    longint unsigned start[4];
+    longint unsigned now[4];
+    longint unsigned page;
+    int unsigned length;
+    bit [31:0] free[2];
+    host_txn read;
+    host_txn write;
+    string what;
+    claim = CLAIM_NONE;
+    if (policy_pages.size() == 0) begin
+      tb_error("testbench: no cold page left for another round");
+      return;
+    end
+    page = policy_pages.pop_front();
+    what = $sformatf("offset %0d, page %0d", offset, page);
+    apb.read(REG_FREE_COUNT, free[0]);
+    foreach (counters[i]) read_stat(counters[i], start[i]);
+    fetch_watch_on = 1;
+    fork
+      fetch_watch(env.block_addr(page, 0, length) & ~64'h3f, env.block_addr(page, 3, length) & ~64'h3f);
+    join_none
+
+    apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd0});
+    read = make_read(line_addr(page, $urandom_range(31, 16)), 0, BURST_INCR, $urandom_range(7, 0));
+    write = make_write(line_addr(page, $urandom_range(63, 48)), 0, BURST_INCR, $urandom_range(15, 8), 1);
+    if (offset >= 0) begin
+      host.submit(read);
+      env.wait_cycles(offset);
+      host.submit(write);
+    end else begin
+      host.submit(write);
+      env.wait_cycles(-offset);
+      host.submit(read);
+    end
+    wait_txn(read);
+    wait_txn(write);
+    apb.write(REG_THRESH, {18'd0, 6'd0, 2'd0, 6'd63});
+    now[0] = start[0];
+    for (int waited = 0; now[0] == start[0] && waited < 20000 && !stop_requested; waited += 200) begin
+      env.wait_cycles(200);
+      read_stat(STAT_PROMOTE, now[0]);
+    end
+    env.wait_cycles(1000);
+    fetch_watch_on = 0;
+    apb.read(REG_FREE_COUNT, free[1]);
+    foreach (counters[i]) read_stat(counters[i], now[i]);
+
+    if (fetch_first[0] >= 0 && (fetch_first[1] < 0 || fetch_first[0] < fetch_first[1])) claim = CLAIM_POLICY;
+    else if (fetch_first[1] >= 0) claim = CLAIM_WRITE;
+    policy_delays.push_back(write.accept_cycle - read.accept_cycle);
+    policy_claims.push_back(claim);
+    tb_note($sformatf("%s: read accepted at %0d, write at %0d (%0d cycles later), block 0 fetched at %0d and block 3 at %0d, claimed by %s, %0d promotions, %0d cold and %0d hot writes counted, free frames %0d then %0d",
+                      what, read.accept_cycle, write.accept_cycle, write.accept_cycle - read.accept_cycle,
+                      fetch_first[0], fetch_first[1], CLAIM_NAMES[claim], now[0] - start[0], now[1] - start[1],
+                      now[2] - start[2], free[0], free[1]));
+    check_txn_resp(read, RESP_OKAY, what);
+    check_txn_resp(write, RESP_OKAY, what);
+    if (claim == CLAIM_NONE) tb_error($sformatf("%s: no promotion fetched block 0 or block 3", what));
+    if (now[0] - start[0] != 1) tb_error($sformatf("%s: %0d promotions of the page, expected one", what, now[0] - start[0]));
+    if (int'(free[0]) - int'(free[1]) != 1)
+      tb_error($sformatf("%s: free frames fell from %0d to %0d, expected by one", what, free[0], free[1]));
+    if (now[3] != start[3]) tb_error($sformatf("%s: %0d migrations aborted by an error", what, now[3] - start[3]));
+    if (claim == CLAIM_POLICY && now[2] == start[2])
+      tb_error($sformatf("%s: the write behind the policy promotion was not counted as a hot write", what));
+  endtask
+
+  // Coarse steps of the offset find where the policy admission first claims the page ahead of the write, a bisection
+  // narrows that to one cycle, and the last rounds try each offset from two below to two above the change.
+  task automatic policy_promote_write();
+    localparam int unsigned PAGES = 28;
+    longint unsigned used[$];
+    int claim;
+    int low;
+    int high;
+    bit have_low = 0;
+    bit have_high = 0;
+    bit met = 0;
+    layout.place(1024, 64, 48);
+    layout.epoch_len = 0;
+    layout.promote_threshold = 63;
+    layout.demote_threshold = 0;
+    layout.frame_low_wm = 0;
+    layout.frame_high_wm = 0;
+    layout.ext_low_wm = 0;
+    env.strict_tier = 0;
+    env.start();
+    quiet_knobs();
+    policy_pages.delete();
+    policy_delays.delete();
+    policy_claims.delete();
+    for (int i = 0; i < PAGES; i++)
+      if (env.preload_corpus(400 + i, CORPUS_TEXT, $urandom()) < 0)
+        tb_error($sformatf("testbench: page %0d does not fit 3 KB", 400 + i));
+      else policy_pages.push_back(400 + i);
+    used = policy_pages;
+
+    for (int offset = -4; offset <= 92 && !have_high && !stop_requested; offset += 8) begin
+      policy_write_round(offset, claim);
+      if (claim == CLAIM_POLICY) begin
+        high = offset;
+        have_high = 1;
+      end else if (claim == CLAIM_WRITE) begin
+        low = offset;
+        have_low = 1;
+      end
+    end
+    if (!have_high) tb_error("the write claimed every promotion, up to an offset of 92 cycles after the read");
+    else if (!have_low) tb_error("the policy admission claimed the page with the write sent 4 cycles before the read");
+    else begin
+      while (high - low > 1 && !stop_requested) begin
+        int middle = (low + high) >>> 1;
+        policy_write_round(middle, claim);
+        if (claim == CLAIM_POLICY) high = middle;
+        else if (claim == CLAIM_WRITE) low = middle;
+        else break;
+      end
+      for (int offset = low - 2; offset <= high + 2 && !stop_requested; offset++) policy_write_round(offset, claim);
+    end
+
+    foreach (policy_claims[i])
+      foreach (policy_claims[j])
+        if (policy_claims[i] == CLAIM_WRITE && policy_claims[j] == CLAIM_POLICY &&
+            policy_delays[j] - policy_delays[i] <= 1 && policy_delays[i] - policy_delays[j] <= 1)
+          met = 1;
+    tb_note($sformatf("%0d rounds: the write claimed the page up to an offset of %0d, the policy admission from %0d, writes on both sides within one cycle of acceptance: %s",
+                      policy_claims.size(), low, high, met ? "yes" : "no"));
+    if (met) meet_cover.sample(MEET_POLICY_WRITE);
+    else if (have_low && have_high)
+      tb_error("no write claimed the page within one cycle of a write that parked on the policy promotion");
+
+    while (used.size() > policy_claims.size()) void'(used.pop_back());
+    ownership_check("after the rounds", 1, 0);
+    foreach (used[i])
+      if (entry_tier(used[i]) != TIER_HOT)
+        tb_error($sformatf("page %0d has tier %0d after its promotion", used[i], entry_tier(used[i])));
+    read_every_line(used);
+    ownership_check("end of test", 1, 0);
   endtask
