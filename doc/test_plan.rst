@@ -378,9 +378,39 @@ Review findings and targets
        after INIT the pages read as zeros, are written again, demote again and pass the DRAM
        image check and the ownership walk.
      - 
+   * - ``demote_filled_zero`` (three seeds)
+     - Four rounds in which a zero page is written on lines 0 and 1 while the scanner runs,
+       and the DRAM model holds 3,000 to 6,000 cycles the B of that write, replayed into the
+       filled frame. The scanner must read the page's metadata line with the page hot before that
+       B, and the demotion's first frame read must come after it with no such read between.
+       One fill and one demotion commit, a read of line 1 sent after the scan returns the
+       write, and the page is cold after FLUSH.
+     - 
+   * - ``policy_promote_write`` (three seeds)
+     - One text page per round is read in block 1 at a promotion threshold of 0 and written
+       in block 3 at an offset from the read. The offset is stepped by 8 cycles from -4 until
+       the policy admission claims the page first, bisected, and then tried on each cycle
+       from two below to two above the change. The first of blocks 0 and 3 fetched from the
+       extent shows which request claimed the promotion. Every round has one promotion, one
+       frame fewer free and the write OKAY, and a write behind a policy promotion is counted
+       as a hot write. Rounds claimed by the write and by the policy admission with write
+       acceptances within one cycle of each other must both occur.
+     - 
+   * - ``full_tags``
+     - In three passes the host holds RREADY and BREADY low while 80 reads and up to 80
+       writes of 1, 4 or 16 and 1, 2 or 64 beats are offered to eight hot pages. With
+       single beats at least 64 reads and 64 writes must be accepted. Random traffic with
+       RREADY and BREADY high on 5% of cycles follows.
+     - 
+   * - ``mem_outstanding`` (three seeds)
+     - The DRAM model answers nothing for 1,500 cycles while 80 single-beat reads and 80
+       writes to distinct lines of cached hot pages are offered, reads alone, writes alone
+       and both. The most reads and writes outstanding on the memory port, and the most of
+       both in one cycle, must each reach 64.
+     - 
 
-``parked_throughput``, ``parked_migration_throughput`` and ``write_queue_latency`` print
-``MEASURE`` lines. A figure below its target fails the test.
+``parked_throughput``, ``parked_migration_throughput``, ``write_queue_latency`` and
+``mem_outstanding`` print ``MEASURE`` lines. A figure below its target fails the test.
 
 Registers, errors and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1134,8 +1164,10 @@ not marked required are printed as reported.
        and read in one cycle, a command with a rejected request unanswered, a refused fill
        beside a granted one in flight, a read during a demotion, ENABLE cleared during a
        demotion and during a policy promotion, the fatal state during a fill, a statistics
-       clear in a counting cycle, reset with an extent write outstanding, and a write to a
-       page under a policy promotion answered with an error (not reached on seeds 1 to 5).
+       clear in a counting cycle, reset with an extent write outstanding, a write to a
+       page under a policy promotion answered with an error (not reached on seeds 1 to 5),
+       a demotion of a filled zero page offered while the write into its frame has no B,
+       and writes claiming a cold page within one cycle of its policy admission.
        Each test except ``policy_refused_write`` also fails by itself when its meeting did
        not occur often enough.
 

@@ -240,6 +240,7 @@ class bic_test;
       "meta_miss_many": meta_miss_many();
       "meta_writeback": meta_writeback();
       "full_tags": full_tags();
+      "mem_outstanding": mem_outstanding();
       "frame_exhaust": frame_exhaust();
       "cap_zero": cap_test(0);
       "cap_unlimited": cap_test(1);
@@ -483,6 +484,9 @@ class bic_test;
       tb_note($sformatf("pass %0d: %0d reads and %0d writes accepted while responses are held", pass,
                         host.reads_accepted, host.writes_accepted));
       if (host.reads_accepted == 0 || host.writes_accepted == 0) tb_error("nothing accepted while responses are held");
+      if (pass == 0 && (host.reads_accepted < TAGS || host.writes_accepted < TAGS))
+        tb_error($sformatf("%0d single-beat reads and %0d writes accepted with every response held, expected at least %0d of each",
+                           host.reads_accepted, host.writes_accepted, TAGS));
       last_progress = cycle;
       host.hold_responses = 0;
       env.wait_host_idle();
@@ -492,6 +496,63 @@ class bic_test;
     host.bready_percent = 5;
     mem.interleave = 1;
     random_traffic(400, 1, 8, 50, 15);
+    env.flush_and_check();
+  endtask
+
+  bit outstanding_watch_on;
+  int unsigned outstanding_both_max;
+
+  // the most memory reads and writes outstanding in one cycle, counting the lesser of the two
+  task automatic outstanding_watch();
+    outstanding_both_max = 0;
+    while (outstanding_watch_on && !stop_requested) begin
+      int unsigned both;
+      @(posedge env.host_vif.clk);
+      both = mem.reads_outstanding < mem.writes_outstanding ? mem.reads_outstanding : mem.writes_outstanding;
+      if (both > outstanding_both_max) outstanding_both_max = both;
+    end
+  endtask
+
+  // The DRAM model answers nothing for 1,500 cycles while single-beat reads and writes to distinct lines of cached
+  // hot pages are offered, 80 of each, first reads alone, then writes alone, then both. Every one of them is a memory
+  // transfer of its own, so the memory port must reach 64 reads and 64 writes outstanding, also at once.
+  task automatic mem_outstanding();
+    localparam int unsigned HOLD = 1500;
+    localparam int unsigned REQUESTS = 80;
+    string labels[3] = '{"reads alone", "writes alone", "together"};
+    layout.place(1024, 64);
+    env.start();
+    quiet_knobs();
+    materialize(1, 16);
+    for (int phase = 0; phase < 3 && !stop_requested; phase++) begin
+      mem.reads_outstanding_max = 0;
+      mem.writes_outstanding_max = 0;
+      outstanding_watch_on = 1;
+      fork
+        outstanding_watch();
+      join_none
+      mem.latency = DRAM_LATENCY + HOLD;
+      for (int i = 0; i < REQUESTS; i++) begin
+        if (phase != 1) host.submit(make_read(line_addr(1 + i % 16, i / 16), 0, BURST_INCR, i % 64));
+        if (phase != 0) host.submit(make_write(line_addr(1 + i % 16, 32 + i / 16), 0, BURST_INCR, i % 64));
+      end
+      env.wait_cycles(HOLD / 2);
+      tb_note($sformatf("%s: %0d reads and %0d writes accepted and %0d and %0d outstanding in memory, %0d cycles into the hold",
+                        labels[phase], host.reads_accepted, host.writes_accepted, mem.reads_outstanding,
+                        mem.writes_outstanding, HOLD / 2));
+      mem.latency = DRAM_LATENCY;
+      env.wait_host_idle();
+      outstanding_watch_on = 0;
+      if (phase != 1)
+        print_figure({"memory reads outstanding, ", labels[phase]}, real'(mem.reads_outstanding_max), real'(MEM_IDS), 0,
+                     "transfers");
+      if (phase != 0)
+        print_figure({"memory writes outstanding, ", labels[phase]}, real'(mem.writes_outstanding_max), real'(MEM_IDS),
+                     0, "transfers");
+      if (phase == 2)
+        print_figure("memory reads and writes outstanding at once", real'(outstanding_both_max), real'(MEM_IDS), 0,
+                     "each");
+    end
     env.flush_and_check();
   endtask
 

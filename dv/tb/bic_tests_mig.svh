@@ -38,7 +38,7 @@
                         "proto_two_writes", "proto_replay_pass", "rw_collide", "meta_miss_many", "meta_writeback",
                         "full_tags", "frame_exhaust", "cap_zero", "cap_unlimited", "zero_random", "o2_drain_order",
                         "mem_split", "fill_burst", "mem_error", "meta_invalid", "demote_write_race",
-                        "reset_mid_traffic", "perf_hot_random"};
+                        "reset_mid_traffic", "perf_hot_random", "mem_outstanding"};
     foreach (names[i])
       if (names[i] == name && !stop_requested && env.initialized) begin
         ownership_check($sformatf("end of %s", name));
