@@ -893,7 +893,9 @@ Software reads ``STAT_LO(n)`` and then ``STAT_HI(n)`` to get a consistent 48-bit
    * - 0, 1, 2
      - host reads served from a zero, hot and cold page
    * - 3, 4, 5
-     - host writes to a zero, hot and cold page (a replayed write counts once more)
+     - host writes to a zero, hot and cold page (a write that starts a fill or promotion
+       counts once more when it is replayed, and a write that waits on a migration started
+       by another request counts once, in the tier it is performed in)
    * - 6, 7, 8
      - metadata cache hits, misses and write-backs
    * - 9, 10, 11
