@@ -105,8 +105,9 @@ synth: flow-home
 synth-timing: flow-home
 	$(MAKE) $(FLOW_ARGS) run RUN_SCRIPT=$(abspath scripts/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 
-# the synthesized netlist from unknown state through reset, then host traffic checked
-# against the reference model and liblz4, in Icarus
+# the synthesized netlist in Icarus, twice: from every flop and RAM bit unknown through
+# reset, with the library's cell models, and then with flops that start at random values
+# through reset and host traffic checked against the reference model and liblz4
 GL_NETLIST ?= $(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 GL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_TIMEOUT ?= 7200
@@ -117,6 +118,23 @@ GL_ARGS ?=
 GL_DIR := $(BUILD)/gl
 GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
   dv/tests/cases/corpus_gen.c
+GL_LIBRARY := $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v
+GL_TWO_STATE := $(filter-out %_SEQ_RVT_TT_%.v,$(GL_LIBRARY)) dv/gl/bic_gl_dff.v
+
+# compile and run one image: name, cell models, run arguments
+define gl_run
+	start=$$(date +%s); \
+	iverilog -g2012 $(if $(GL_DUMP_SCOPE),-DGL_DUMP_SCOPE=$(GL_DUMP_SCOPE)) -o $(GL_DIR)/$(1).vvp -s bic_gl_tb \
+	  dv/gl/bic_gl_tb.sv $(GL_NETLIST) $(2) $(MACRO_MODELS) > $(GL_DIR)/$(1).compile.log 2>&1 || \
+	  { tail -20 $(GL_DIR)/$(1).compile.log; exit 1; }; \
+	echo "gl $(1): $$(iverilog -V 2>&1 | head -1), compiled in $$(( $$(date +%s) - start )) s"
+	start=$$(date +%s); status=0; \
+	timeout $(GL_TIMEOUT) stdbuf -oL vvp -n $(GL_DIR)/$(1).vvp $(3) $(GL_ARGS) | \
+	  tee $(GL_DIR)/$(1).log || status=$$?; \
+	echo "gl $(1): $$(vvp -V 2>&1 | head -1), $$(( $$(date +%s) - start )) s wall, exit status $$status" | \
+	  tee -a $(GL_DIR)/$(1).log
+	grep -q "^GL PASS" $(GL_DIR)/$(1).log
+endef
 
 gl: flow-home
 	@if [ ! -f $(GL_NETLIST) ]; then echo "gl: no netlist at $(GL_NETLIST), run make synth first"; exit 1; fi
@@ -124,18 +142,8 @@ gl: flow-home
 	$(CC) -O2 -std=gnu11 -Wall -Wextra -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd -Idv/model \
 	  -Idv/tests/cases -o $(GL_DIR)/bic_gl_gen dv/gl/bic_gl_gen.c $(GL_MODEL) -llz4 -lm
 	$(GL_DIR)/bic_gl_gen $(GL_DIR)/files
-	start=$$(date +%s); \
-	iverilog -g2012 $(if $(GL_DUMP_SCOPE),-DGL_DUMP_SCOPE=$(GL_DUMP_SCOPE)) -o $(GL_DIR)/bic_gl.vvp -s bic_gl_tb \
-	  dv/gl/bic_gl_tb.sv $(GL_NETLIST) \
-	  $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v $(MACRO_MODELS) > $(GL_DIR)/compile.log 2>&1 || \
-	  { tail -20 $(GL_DIR)/compile.log; exit 1; }; \
-	echo "gl: $$(iverilog -V 2>&1 | head -1), compiled in $$(( $$(date +%s) - start )) s"
-	start=$$(date +%s); status=0; \
-	timeout $(GL_TIMEOUT) stdbuf -oL vvp -n $(GL_DIR)/bic_gl.vvp +gl_dir=$(GL_DIR)/files $(GL_ARGS) | \
-	  tee $(GL_DIR)/gl.log || status=$$?; \
-	echo "gl: $$(vvp -V 2>&1 | head -1), $$(( $$(date +%s) - start )) s wall, exit status $$status" | \
-	  tee -a $(GL_DIR)/gl.log
-	grep -q "^GL PASS" $(GL_DIR)/gl.log
+	$(call gl_run,reset,$(GL_LIBRARY),+gl_reset_only)
+	$(call gl_run,traffic,$(GL_TWO_STATE),+gl_dir=$(GL_DIR)/files)
 
 # Layout goes unit by unit, because the block is far past the 40,000 cells at which the
 # stock flow takes a block whole. Each row of syn/pnr_units.txt names a layout, the module it

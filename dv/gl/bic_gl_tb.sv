@@ -573,10 +573,12 @@ module bic_gl_tb;
   endtask
 
   initial begin
+    bit reset_only;
     bit traffic;
     int start;
 
-    traffic = $value$plusargs("gl_dir=%s", dir);
+    reset_only = $test$plusargs("gl_reset_only");
+    traffic = !reset_only && $value$plusargs("gl_dir=%s", dir);
     if (traffic) begin
       if (readable("dram.hex")) $readmemh({dir, "/dram.hex"}, dram);
       if (readable("apb.hex")) $readmemh({dir, "/apb.hex"}, script);
@@ -607,12 +609,13 @@ module bic_gl_tb;
       if (errors == 0) run_ops();
       $display("traffic in %0d cycles, %0d beats checked", cycle - start, next_beat);
       if (next_beat == 0) fail("no host operation ran");
-    end else if (!traffic) begin
+    end else if (!traffic && !reset_only) begin
       fail("no traffic files given (+gl_dir)");
     end
 
-    if (errors == 0) $display("GL PASS: reset from unknown state and traffic, %0d cycles", cycle);
-    else $display("GL FAIL: %0d errors", errors);
+    if (errors != 0) $display("GL FAIL: %0d errors", errors);
+    else if (reset_only) $display("GL PASS: reset from unknown state, %0d cycles", cycle);
+    else $display("GL PASS: reset and traffic, %0d cycles", cycle);
     $finish;
   end
 
