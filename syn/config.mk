@@ -41,6 +41,10 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Hold is repaired with 30 ps to spare, because routing took up to 7.4 ps of hold slack
+# at BC after the repair before it.
+export HOLD_SLACK_MARGIN = 30
+
 # A few overflows left by global routing are passed on to the detailed router, whose
 # DRC count decides the layout.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
