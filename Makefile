@@ -119,7 +119,7 @@ GL_DIR := $(BUILD)/gl
 GL_MODEL := dv/model/bic_model.c dv/model/bic_cold.c dv/model/bic_dram.c dv/model/bic_line_map.c \
   dv/tests/cases/corpus_gen.c
 GL_LIBRARY := $(wildcard $(GL_CELLS)/*RVT*.v) $(GL_CELLS)/empty.v
-GL_TWO_STATE := $(filter-out %_SEQ_RVT_TT_%.v,$(GL_LIBRARY)) dv/gl/bic_gl_dff.v
+GL_TWO_STATE := $(foreach file,$(GL_LIBRARY),$(if $(findstring _SEQ_,$(file)),,$(file))) dv/gl/bic_gl_dff.v
 
 # compile and run one image: name, cell models, run arguments
 define gl_run

@@ -1085,13 +1085,23 @@ and the testbench reads them with ``$readmemh``.
    * - ``beats.hex``
      - write data and strobes, and expected read data with the bytes to compare
 
-The netlist starts from unknown state and holds reset for 16 cycles. Every READY, VALID,
-``o_host_rlast``, ``o_mem_wlast``, ``o_irq`` and the APB ``pready`` and ``pslverr`` must be
-known from the first reset edge to the end of the run, and every READY, VALID, ``o_irq``
-and ``pready`` must be low during reset. The ``ID`` register is read in the first cycle
-after reset, and 64 idle cycles follow.
+The netlist runs twice. In the first run every flop and RAM bit starts unknown, with the
+library's flop model, and the run ends after the reset check. Reset is held for 16 cycles.
+Every READY, VALID, ``o_host_rlast``, ``o_mem_wlast``, ``o_irq`` and the APB ``pready``
+and ``pslverr`` must be known from the first reset edge to the end of the run, and every
+READY, VALID, ``o_irq`` and ``pready`` must be low during reset. The ``ID`` register is
+read in the first cycle after reset, and 64 idle cycles follow.
 
-The block is then configured and initialized, and the host sends one burst at a time:
+The second run replaces the library's flop model with a two-state model
+(``dv/gl/bic_gl_dff.v``) whose flops start at random values, and RAM bits still start
+unknown. Synthesis folds a synchronous reset into the logic in front of the flop, and
+where that logic reads the flop itself, three-valued simulation cannot clear it. The host
+write engine's beat counter is an example: its upper bits take ``~Q & Q`` in reset, which
+is 0 on silicon but stays unknown in simulation, and the first write then made WREADY
+unknown. The second run repeats the reset check and goes on with traffic.
+
+After reset the block is configured and initialized, and the host sends one burst at a
+time:
 
 #. a read of a page never written, which must return zeros;
 #. a first write to that kind of page, which fills a frame with zeros, then a 4-beat
@@ -1107,10 +1117,10 @@ strobes and checks burst type, size and WLAST. Every response ID, RESP and RLAST
 every compared byte must match the files. Each operation prints a PASS or FAIL line. An
 operation fails on any check that fails while it runs, including an unknown control
 output and a response missing after 4,000 cycles. The run ends with ``GL PASS`` or
-``GL FAIL``, and ``make gl`` fails without ``GL PASS``. The recipe prints the Icarus
-version, the compile time and the wall time of the run. The same testbench passes on the
-RTL in Verilator 5.052 in 1,551 cycles, 1,288 of them in the traffic phase. It has not been
-run on the netlist of this tree in Icarus.
+``GL FAIL``, and ``make gl`` fails unless both runs end with ``GL PASS``. The recipe
+prints the Icarus version, the compile time and the wall time of each run. The same
+testbench passes on the RTL in Verilator 5.052 in 1,551 cycles, 1,288 of them in the
+traffic phase.
 
 An unknown value is traced with a waveform of one scope over a window of cycles.
 ``GL_DUMP_SCOPE`` names the scope below the testbench (``u_top`` by default) and
