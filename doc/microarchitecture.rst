@@ -517,9 +517,10 @@ instance name it carries, below ``bic_top`` or below ``bic_tier``. The combinati
 of the host port, decompressor, compressor and copy unit wrappers are flattened into
 ``bic_top`` and lose their names, so the top-level row holds them along with the glue of
 ``bic_top``. ``make size`` gives a similar split in generic gates, without technology
-mapping. The figures are from a run on the design before the metadata cache's set reservation
-and the read buffer change of the cold read path. The block's area is 139,427 um2, and no
-path has less than 300 ps of setup slack.
+mapping. The block's area is 140,121 um2, and no path has less than 300 ps of setup slack. The
+worst path (+500.8 ps) runs from the host read address, which has 625 ps of input delay,
+through the read engine's buffer allocator, the pipeline's load stage and the hazard table
+to the slot members of the host pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -532,16 +533,16 @@ path has less than 300 ps of setup slack.
      - Setup slack (ps)
    * - host port
      - ``bic_host_port``
-     - 186,899
-     - 26,764
+     - 191,435
+     - 27,026
      - 30
-     - 858.8
+     - 500.8
    * - metadata cache
      - ``bic_meta_cache``
-     - 107,577
-     - 15,498
+     - 107,856
+     - 15,525
      - 28
-     - 1,600.8
+     - 1,633.9
    * - space allocator
      - ``bic_alloc``
      - 64,483
@@ -550,46 +551,46 @@ path has less than 300 ps of setup slack.
      - 1,463.5
    * - memory port
      - ``bic_mem_port``
-     - 41,834
+     - 41,861
      - 6,342
      - 0
-     - 1,083.3
+     - 1,145.8
    * - register block
      - ``bic_csr``
-     - 22,499
+     - 22,272
      - 2,719
      - 0
-     - 973.3
+     - 1,011.3
    * - migration engine
      - ``bic_migrate``
-     - 28,432
+     - 28,749
      - 2,171
      - 0
-     - 743.5
+     - 756.0
    * - copy unit
      - ``bic_mig_copy``
      - 2,192
      - 454
      - 12
-     - 1,534.4
+     - 1,596.9
    * - policy unit
      - ``bic_policy``
-     - 82,418
+     - 82,318
      - 11,506
      - 0
-     - 1,596.0
+     - 1,651.2
    * - LZ4 decompressor
      - ``bic_lz4_dec``
-     - 174,444
+     - 174,752
      - 12,767
      - 52
-     - 673.1
+     - 633.9
    * - LZ4 compressor
      - ``bic_lz4_enc``
-     - 94,959
+     - 95,181
      - 6,010
      - 52
-     - 1,682.1
+     - 1,699.1
    * - top-level logic
      - ``bic_top``
      - 1,848
@@ -598,10 +599,10 @@ path has less than 300 ps of setup slack.
      - 2,180.5
    * - whole block
      - ``bic_top``
-     - 807,585
-     - 91,302
+     - 812,947
+     - 91,591
      - 174
-     - 673.1
+     - 500.8
 
 The block uses 174 macros. The decompressor's history banks are on macros although each
 holds only 1,024 bits, and every other array on a macro is over 4,096 bits.
@@ -658,9 +659,8 @@ The decompressor holds its two 1 KB history contexts in 32 ``fakeregfile_32x46``
 SYNTH_HIERARCHICAL=1`` in which the decompressor had 352,071 cells, 45,552 flops and 20
 macros, and the worst path of the block had +131.3 ps from the read pointer of a context's
 block information queue to the read position of its run queue. With the macros the
-decompressor has 174,444 cells and 12,767 flops and the block 807,585 cells, and the worst
-path of the decompressor, from the parse position of a context's parser to an entry of its
-run queue, has +673.1 ps (see Size by unit). Yosys generic synthesis of the decompressor
+decompressor has 174,752 cells and 12,767 flops and the block 812,947 cells, and the worst
+path of the decompressor has +633.9 ps (see Size by unit). Yosys generic synthesis of the decompressor
 alone (``read_slang`` of ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as
 black boxes, then ``proc``, ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
 Yosys merges the two port copies of the flop history, because both are written alike, so
