@@ -467,7 +467,7 @@ Ports and structure
      - unknown output
      - The selected burst is reset and loads only a picked tag. An assertion checks that a
        pick names a tag in use.
-     - ``make gl`` (the first cold read), which has not been run on a netlist with the
-       fix; top: ``hot_directed``, ``hot_random``,
-       ``cold_hot_same_id``, ``cold_latency``, ``cold_random``, ``cold_reset``,
-       ``reset_mid_traffic`` and ``full_tags`` with the new assertion
+     - ``make gl`` (the first cold read, which passes on a netlist with the fix); top:
+       ``hot_directed``, ``hot_random``, ``cold_hot_same_id``, ``cold_latency``,
+       ``cold_random``, ``cold_reset``, ``reset_mid_traffic`` and ``full_tags`` with the
+       new assertion
