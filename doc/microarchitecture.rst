@@ -875,12 +875,17 @@ copy unit in CTS, because the write data of its promotion buffer comes straight 
 repair reached the flow's buffer limit at 1,012 buffers with -102.8 ps left. With the
 ports referred to a flop, CTS of the copy unit inserts 229 hold buffers and meets hold.
 
+Global routing may leave a few overflows to the detailed router, whose DRC count decides
+the layout, and hold is repaired with 30 ps to spare, because routing took up to 7.4 ps of
+hold slack at BC from a layout repaired to zero.
+
 A unit with many port bits for its cells is bound by its pins. Its utilization is lowered
 until the die edge holds no more than about 8 port bits per micron, the density at which the
 register block routed. At 40 % the 7,544 port bits of the memory port did not fit on the
 die edge, and the copy unit (2,463 port bits on 3,295 cells) failed global routing with
 3,559 overflows around its pins and macros. A unit whose area is mostly macros is laid out
-at 20 %, at which the copy unit routed.
+at 20 %, at which the copy unit routed, and the cold read unit at 12 %, because at 20 %
+global routing left 221 overflows around its eleven macros.
 
 The table gives the layouts with the cells, port bits and area (macros included) of the
 flow's synthesis of each module alone.
@@ -971,7 +976,7 @@ flow's synthesis of each module alone.
      - 4,324
      - 1,242
      - 3,118
-     - 20
+     - 12
    * - ``bic_hazard_slots``
      - none
      - 7,407
@@ -1098,29 +1103,6 @@ flow's synthesis of each module alone.
      - 99
      - 2,993
      - 40
-
-The copy unit was laid out by ``make pnr`` on the tree that added the port timing from a
-flop. It met every check, as shown below. The other layouts of the table have not been run
-on that timing (the register block met every check with the ports timed against the bare
-edge).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layout
-     - Cells
-     - Area (um2)
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-     - Router DRC
-     - Unrouted nets
-   * - ``bic_mig_copy``
-     - 5,890
-     - 1,779.5
-     - 1,560.3 / 1,729.7
-     - 34.6 / 9.3
-     - 0
-     - 0
 
 Four sub-units are past 40,000 cells. Three of them have a count parameter whose default is
 the size in the block, so they can be laid out at a reduced count. The cells are those of
