@@ -8,8 +8,9 @@ says which. The block is written in SystemVerilog for one clock at 320 MHz in AS
 
 The `ID` register reads 0x42494310 (part "BIC", version 1.0). Every feature below works in
 `bic_top` and is tested at the top level, and no hang or data corruption is known. The
-release is not signed off, because the layout of most units and the gate-level test on
-the synthesized netlist have not passed (see Known issues).
+release is not signed off, because 22 of the 34 layout rows have not passed `make pnr`
+(see Known issues). The whole block meets 320 MHz in synthesis, and its netlist passes the
+gate-level test.
 
 ```
           host AXI4 (512 b)                                     APB4        irq
@@ -98,8 +99,9 @@ plan, and `make formal` runs the SymbiYosys proofs and the same properties in Ve
 Outside CI, `make model` runs the Murphi models with rumur, `make synth` synthesizes and
 times the whole block in the OpenROAD flow for ASAP7, `make gl` runs the synthesized
 netlist in Icarus Verilog, and `make pnr` lays out the rows of `syn/pnr_units.txt` one by
-one and prints a table of their results. These three take the OpenROAD flow folder from
-`FLOW_HOME` and stop when it is not set.
+one and prints a table of their results. The last three take the OpenROAD flow folder from
+`FLOW_HOME` and stop when it is not set. One top-level test runs with
+`make -C dv run TEST=name SEED=n`, and the unit testbenches with `make -C dv units`.
 
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Icarus Verilog 13 and
 Verible come with the machine image. liblz4 comes from Debian's `liblz4-dev`, ccache from
@@ -131,9 +133,11 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
 | single-beat hot writes queued back to back, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
 | random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
-| random 64 B hot reads and writes, 4,096 pages | reported | 49.3% | `make test` (perf_hot_large) |
+| random 64 B hot reads and writes, 4,096 pages, twice the metadata cache | at least 90% | 49.3% (missed) | `make test` (perf_hot_large) |
 | the same with a write parked on a slow zero-page fill | at least 90% | 100.00% | `make test` (parked_throughput) |
 | hot reads with every write tag busy, share of port | reported | 89.25% | `make test` (perf_write_tags_full) |
+| host requests accepted with every response held back, single beats | 64 reads and 64 writes | 68 reads and 66 writes | `make test` (full_tags) |
+| memory requests outstanding with every DRAM response held 1,500 cycles | 64 reads and 64 writes | 64 reads and 64 writes, alone and at once (seeds 1 to 3) | `make test` (mem_outstanding) |
 | hot reads and writes beside 24 open cold reads, with a write parked on a policy promotion | reported | 87% to 96% of the port (seeds 1 to 8) | `make test` (parked_migration_throughput) |
 | cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
 | the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
@@ -145,19 +149,18 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | +673.1 ps, 807,585 cells, 139,427 um2, on the tree before the metadata set reservation and the read buffer change | `make synth SYNTH_HIERARCHICAL=1` |
-| layout of `bic_mig_copy`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 5,890 cells, 1,779.5 um2, setup 1,560.3 / 1,729.7 ps, hold 34.6 / 9.3 ps (WC / BC), 0 DRC, 0 unrouted | `make pnr` |
-| layout of the window planner `bic_lz4_dec_plan`, a sub-unit of the decompressor | as above | 7,013 cells, 812.3 um2, setup 160.8 / 1,107.7 ps, hold 61.5 / 50.0 ps, 0 DRC, 0 unrouted | `make pnr` |
-| layout of `bic_mem_port` and `bic_migrate` | as above | stopped in detailed routing, unfinished (missed) | `make pnr` |
-| layout of `bic_csr` | as above | 23,633 cells, setup 1,253.2 / 1,945.3 ps, hold 45.0 / 30.6 ps, 0 DRC, 0 unrouted, with the ports timed from the bare clock edge of an earlier `syn/constraint.sdc` | `make pnr` |
-| layout of the other rows of `syn/pnr_units.txt` | as above | not run (missed) | `make pnr` |
-| control outputs of the netlist after reset from unknown state | all known | all known (16 cycles in reset and 67 after it), on the netlist of the tree before the metadata set reservation and the read buffer change, in Icarus Verilog 13 | `make gl` |
-| host traffic on the synthesized netlist against the reference model | pass | fails (missed). Configuration, INIT, a zero-page read and fill and hot writes and reads pass (9 operations). In the first cold read host RVALID and RLAST become unknown at cycle 913 and ARREADY at 915, and the cold reads time out. Icarus Verilog 13 took about 90 minutes to cycle 17,000 | `make gl` |
-| planted faults | killed, at most two waived | 35 rows: 34 killed, 1 waived (M36) | `make mutants` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | +500.8 ps, 812,947 cells, 140,121 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 12 of 34 rows pass, 22 missed (see Layout by unit) | `make pnr` |
+| control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, 152 s | `make gl` |
+| host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles (the same count as the RTL), flops from a random start, Icarus Verilog 13, compiled in 33 minutes and run in 6 on a loaded machine | `make gl` |
+| Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
+| elaboration of the four file lists in Yosys: latches, combinational loops, undriven and multiply driven nets, paths from an input to an output of `bic_top` | none | none on the four builds, and no path from an input to an output | `make elab` |
+| Murphi models of the page protocol, checking ownership, data, order and deadlock | pass, each within 5 minutes | messages: pass, 2,100,987 states in 106 s; pipeline: pass, 3,818,786 states in 69 s; each of the four variants with one review fix switched off gives a counterexample | `make model` |
+| planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 35 rows (17 in control logic, 18 in data): 34 killed, 1 waived (M36) | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 96.0% (93.0% to 100% per folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 97.3% (95.1% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 18 of 18 required points, 94 of 94 bins; 13 reported points with 36 of 40 bins | `make coverage` |
-| bounded proofs, allocator to 16 cycles and per-ID order to 9 | pass | 4 of 4 tasks pass (the allocator proof took 1,167 s of its 1,800 s limit on a loaded machine) | `make formal` |
+| bounded proofs, allocator to 16 cycles and per-ID order to 9, and the same properties in Verilator | pass | 4 of 4 tasks pass (the allocator proof took 939 s of its 1,800 s limit on a loaded machine), 6 of 6 Verilator runs pass | `make formal` |
 | `.ci/run` on a clean clone, 8 cores | aim of 30 minutes | 40 minutes 51 seconds with layouts, a whole-block synthesis and seed sweeps beside it (518 passed, 0 failed); 22 minutes 6 seconds on an earlier tree on an unloaded machine | `.ci/run` |
 
 The cold read latency counts from the AR handshake to the first R beat. The steady
@@ -167,16 +170,11 @@ block to its last output line.
 
 The synthesis (`make synth SYNTH_HIERARCHICAL=1`, stock OpenROAD flow for ASAP7 with the
 slang frontend, `syn/config.mk` and `syn/constraint.sdc`, slow corner before placement,
-data pins only) of the whole block was run on the tree before the metadata cache's set reservation
-and the read buffer change of the cold read path. It met setup with 673.1 ps to spare, on a
-path of the decompressor from a parser's input position to its run queue, and every unit
-has at least that much (see Size by unit in the microarchitecture). The logic those two
-changes added, a page compare on the metadata cache's lookup decision and a path from the
-cold sequencer's fetch tag through the read buffer allocator to the AR ready register, has
-not been synthesized. The decompressor, compressor and policy unit synthesized alone
-give +641.5 ps, +1,027.0 ps and +1,246.4 ps (`make synth BIC_FILE_LIST=rtl/lz4dec.f
-DESIGN_NAME=bic_lz4_dec SYNTH_HIERARCHICAL=1`, and the same with `lz4enc.f` and
-`policy.f`).
+data pins only) of the whole block took 64 minutes, and its timing report 3 more. Its
+worst path, +500.8 ps, runs from the host read address through the read engine's buffer
+allocator and the pipeline's load stage to the host pipeline's slot members. The
+decompressor's worst path has +633.9 ps, and the table Size by unit in the
+microarchitecture gives every unit.
 
 `make pnr` lays out each row of `syn/pnr_units.txt` on its own from `syn/config.mk` and
 `syn/constraint.sdc` in the stock flow, at the row's core utilization and parameters,
@@ -184,82 +182,117 @@ times the routed result at WC and BC in OpenROAD, and prints cells, area, setup 
 slack per corner, router DRC violations and unrouted nets. It fails on a missing report
 or figure and on any miss. The register block, copy unit, migration engine and memory
 port are laid out whole. The decompressor, host port, metadata cache, allocator, policy
-unit and compressor are laid out by their sub-units at the parameters they have in the
-block. The ports of every layout are timed from the clock pin of one of its flops, because
-the flops that drive and capture them in the neighbouring unit sit at the leaves of the
-same clock tree. The copy unit stopped in clock tree synthesis while its
-ports were timed from the bare clock edge, because the write-data pins of its promotion
-buffer macro are driven straight from its input ports and their hold repair needed more
-buffers than the flow allows. Its layout took 1 hour 20 minutes and the planner's 35
-minutes, with four cores each on a shared machine, from the tree before the metadata set
-reservation and the read buffer change, neither of which touches them.
+unit and compressor are laid out by their sub-units, at the parameters they have in the
+block, except the hazard table (32 entries), metadata store (256 sets) and candidate
+table (64 entries), which are past 40,000 cells at full size. The ports of every layout
+are timed from the clock pin of one of its flops, because the flops that drive and
+capture them in the neighbouring unit sit at the leaves of the same clock tree.
+
+### Layout by unit
+
+The rows below were laid out by `make pnr` on copies of this tree, four to six at a
+time on the 8 cores with one to three cores each, beside other builds. Rows marked * ran
+before the 30 ps hold margin was added to `syn/config.mk`. A row that misses is listed
+under Known issues.
+
+| layout | parameters | utilization (%) | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result |
+|---|---|---|---|---|---|---|---|---|---|
+| `bic_csr` * | none | 40 | 22,839 | 2,965.2 | 1,168.8 / 1,892.1 | 71.3 / 33.8 | 0 | 0 | pass |
+| `bic_mig_copy` | none | 20 | 5,890 | 1,779.5 | 1,560.3 / 1,729.7 | 34.6 / 9.3 | 0 | 0 | pass (an earlier tree with the same RTL, without the hold margin) |
+| `bic_migrate` * | none | 40 | 20,765 | 2,522.5 | 947.9 / 1,674.4 | 64.6 / 49.9 | 0 | 0 | pass |
+| `bic_mem_port` | none | 10 | | | | | | | not run (missed); an earlier run reached detailed routing with 780.7 ps of setup slack and was stopped |
+| `bic_lz4_dec_fetch_host` | `INPUT_SLOTS=2`, `QUEUE_DEPTH=4`, `PROMO=0` | 20 | 6,272 | 2,424.2 | 1,583.9 / 1,737.9 | 60.7 / 12.1 | 0 | 0 | pass (third run: the first left 6 global routing overflows, the second missed BC hold by 7.4 ps) |
+| `bic_lz4_dec_fetch_promo` * | `INPUT_SLOTS=1`, `QUEUE_DEPTH=4`, `SRC=6`, `PROMO=1` | 20 | 4,641 | 1,636.9 | 1,505.6 / 1,702.9 | 29.6 / 8.0 | 0 | 0 | pass |
+| `bic_lz4_dec_plan` * | `QUEUE_DEPTH=16` | 15 | 7,013 | 812.3 | 160.8 / 1,107.7 | 61.5 / 50.0 | 0 | 0 | pass |
+| `bic_lz4_dec_parse` | none | 40 | | | | | | | not run (missed) |
+| `bic_lz4_dec_runq` | `DEPTH=16` | 40 | | | | | | | not run (missed) |
+| `bic_lz4_dec_out` | none | 40 | | | | | | | not run (missed) |
+| `bic_host_axi_rd` | `ID_W=8` | 40 | | | | | | | not run (missed) |
+| `bic_host_axi_wr` | `ID_W=8` | 40 | | | | | | | not run (missed) |
+| `bic_host_cold` | `LINE_CREDITS=32` | 20 | | | | | | | missed: global routing left 221 overflows at 20% and 468 at 12%, and the routing after repair had not ended after an hour in either run |
+| `bic_hazard_slots` | none | 40 | | | | | | | not run (missed) |
+| `bic_host_pipe_decide` | `DISPATCH_DEPTH=8` | 17 | 4,983 | 634.6 | 1,348.9 / 1,627.4 | 35.6 / 41.7 | 0 | 0 | pass |
+| `bic_host_pipe_load` * | `DISPATCH_DEPTH=8` | 40 | 1,929 | 195.5 | 1,246.8 / 1,608.8 | 111.9 / 63.6 | 0 | 0 | pass |
+| `bic_host_pipe_log` | none | 40 | | | | | | | stopped in global routing (missed) |
+| `bic_meta_decide` * | none | 19 | 4,447 | 466.0 | 941.1 / 1,435.3 | 37.5 / 41.4 | 0 | 0 | pass |
+| `bic_meta_fill` | none | 40 | | | | | | | not run (missed) |
+| `bic_meta_mshr` | none | 40 | | | | | | | stopped in detailed routing (missed) |
+| `bic_meta_wb` | none | 40 | | | | | | | not run (missed) |
+| `bic_meta_flush` * | none | 40 | 224 | 22.5 | 1,638.9 / 1,767.3 | 72.7 / 51.6 | 0 | 0 | pass |
+| `bic_alloc_pool` | none | 40 | | | | | | | not run (missed) |
+| `bic_policy_scan` | none | 40 | 4,233 | 509.0 | 1,530.2 / 1,848.7 | 86.7 / 49.7 | 0 | 0 | pass |
+| `bic_lz4_enc_fetch` * | none | 14 | 2,754 | 279.8 | 1,676.2 / 1,785.8 | 50.0 / 45.1 | 0 | 0 | pass |
+| `bic_lz4_enc_buf` | `PORTS=3` | 20 | | | | | | | stopped in detailed routing (missed) |
+| `bic_lz4_enc_hash` | none | 40 | | | | | | | not run (missed) |
+| `bic_lz4_enc_match` | none | 40 | | | | | | | not run (missed) |
+| `bic_lz4_enc_emit` | none | 40 | | | | | | | not run (missed) |
+| `bic_lz4_enc_stage` | none | 20 | | | | | | | not run (missed) |
+| `bic_lz4_enc_seqq` | none | 40 | | | | | | | stopped in detailed routing (missed) |
+| `bic_hazard_table` | `ENTRIES=32` | 40 | | | | | | | not run (missed) |
+| `bic_meta_store` | `SETS=256` | 20 | | | | | | | not run (missed) |
+| `bic_policy_cand` | `ENTRIES=64` | 40 | | | | | | | stopped in detailed routing after 55 minutes (missed) |
 
 `make gl` builds a C program from the reference model, the corpus generator and liblz4
 that writes the DRAM image, register script, host bursts and expected data of one test,
-and runs the netlist with the ASAP7 cell models and `dv/macros` in Icarus Verilog 13. It
-first checks that every READY, VALID, `o_irq` and the APB `pready` and `pslverr` are known
-from the first reset edge and low during reset, then configures the block, runs INIT, and
-checks a zero-page read and fill, full and partial-strobe hot writes and reads, and reads
-of all four blocks of a text page packed by liblz4. The run on the netlist was stopped after four cold reads had timed out.
+and runs the netlist of `make synth` with the ASAP7 cell models and `dv/macros` in Icarus
+Verilog 13, twice. The first run starts every flop and RAM bit unknown and checks that
+every READY, VALID, `o_irq` and the APB `pready` and `pslverr` are known from the first
+reset edge and low during reset. The second run starts the flops at random values, because
+synthesis folds the synchronous reset of some flops into logic that reads the flop itself,
+which three-valued simulation cannot clear (the host write engine's beat counter stayed
+unknown through reset and made WREADY unknown at the first write). It configures the
+block, runs INIT, and checks a zero-page read and fill, full and partial-strobe hot writes
+and reads, and reads of all four blocks of a text page packed by liblz4. Both passed on
+the netlist of this tree.
 
 The planted faults were run with `make mutants` on this tree. Rows leave the table only
 when their line is gone, and rows whose line moved follow it.
 
 ## Known issues
 
-- Layout: only `bic_mig_copy` and the decompressor's window planner have passed `make pnr`
-  with the present port timing. The layouts of `bic_mem_port` and `bic_migrate` reached
-  detailed routing (the memory port with setup slack of 780.7 ps and hold met after clock
-  tree synthesis) and were stopped unfinished.
-  `bic_csr` passed with the ports timed from the bare clock edge and was not laid out
-  again. The other rows of `syn/pnr_units.txt` were not run. Four sub-units are past
-  40,000 cells and have no parameter that sets a count, so `make pnr` cannot take them:
-  `bic_lz4_dec_exec` (48,717 cells), `bic_hazard_table` (74,722), `bic_meta_store`
-  (59,995) and `bic_policy_cand` (75,305). A layout by sub-units leaves out the logic of
-  each parent module around them. The utilization rules of the table (about 8 port bits
-  per micron of die edge, 20% for units that are mostly macros) rest on two units. The
-  copy unit's hold slack at BC is 9.3 ps.
-- The gate-level test of `make gl` fails on the synthesized netlist in Icarus Verilog. The
-  reset check, configuration, INIT and the hot and zero-page operations pass, but at the
-  first cold read host RVALID and RLAST become unknown at cycle 913, the cycle its R beat
-  would issue, ARREADY follows, and the cold reads get no data. The same testbench passes
-  on the RTL in Verilator with flops and RAMs starting all zero, all one and from 200
-  random states, and no control of the read path was found to depend on power-up
-  contents there, so X pessimism of the cell models is the likely cause. The carrier in
-  the netlist has not been found. The netlist is of the tree before the metadata set
-  reservation and the read buffer change.
-- The decompressor's steady rate misses 16 bytes per cycle on three kinds of block: 13.76
-  on bare 4-byte matches, 15.10 on text and 15.72 on pointer tables. Three matches of one
-  window often need the same history bank, and two read ports cannot serve them. Counting
+The list below and `dv/tests/known_issues.txt` agree. That file names the one test that
+fails and does not fail `make test`.
+
+- Layout: 12 of the 34 rows of `syn/pnr_units.txt` have passed `make pnr` (see Layout by
+  unit). `bic_host_cold` missed in two runs, because global routing left 221 overflows
+  around its eleven macros at 20% utilization and 468 at 12%, and the routing after repair
+  had not ended after an hour in either. Five rows were stopped unfinished and 16 were not
+  run, among them the memory port, the host read and write engines, the compressor's hash
+  stage and the hazard table and metadata store at a reduced count, because each large row takes about an hour on this
+  machine and the time for layout ran out. Nine of the passing rows ran without the 30 ps
+  hold margin of `syn/config.mk`, and the lowest BC hold slack of a passing row is 8.0 ps
+  (`bic_lz4_dec_fetch_promo`). The decompressor's executor `bic_lz4_dec_exec` (48,717
+  cells) has no row, because it is past 40,000 cells and its lanes and history banks are
+  set by the 16-byte window rather than by a count. A layout by sub-units leaves out the
+  logic of each parent module around them.
+- The gate-level traffic run uses a two-state flop model that starts at random values
+  instead of the library's flop model, because three-valued simulation keeps a flop whose
+  synthesized reset reads the flop itself unknown through reset. Only the reset check runs
+  with every flop unknown, and the traffic run has one random start. Its compile took 33
+  minutes in Icarus on a loaded machine.
+- The decompressor's steady rate misses 16 bytes per cycle on bare 4-byte matches
+  (13.76), text (15.10) and pointer tables (15.72), because three matches of one window
+  often need the same history bank and two read ports cannot serve them. Counting
   start-up, the rate per block is 12.41 to 14.22. The cold read target is met on every
   corpus.
-- The seed sweep of the cold, migration, demotion, reset and stress tests, outside CI, ran
-  each seed from 1 to 50 once, on several trees: seeds 1 to 27 on earlier trees, seeds 28
-  to 45 (and part of 46) of 76 tests on the tree before the metadata set reservation and
-  the read buffer change, seed 50 (and part of 49) of 81 tests on the tree with the
-  reservation only, and the rest of seeds 46 to 49 of 81 tests on this tree. Every failure
-  was traced: the first phase of `parked_migration_throughput` (fixed by the read buffer
-  change, design review P17), the metadata cache's wait assertion on 7 seeds of
-  `meta_pinned_set` and `demote_evict_pressure` (fixed by the set reservation, P19, and
-  now in the test list), `meta_pinned_set` seed 40, whose own check of three frames
-  written at once saw two before the reservation and passes with it, one wall-clock
-  time-out under load (`demote_limits` seed 42), which passed when run alone, and
-  `reset_mid_demotion` seed 48, whose reset fell where no extent write was outstanding
-  (the test now waits for one). The check of three frames at once in `meta_pinned_set`
-  asks for more than the specification promises and has no margin on the seeds that
-  pass.
+- Random 64-byte hot traffic over 4,096 pages reaches 49.3% of port bandwidth against 90%
+  (`perf_hot_large`, listed in `dv/tests/known_issues.txt`), because every access dirties
+  its hotness field and the footprint is twice the metadata cache (design review B5).
+- Host space of 256 GB and DRAM of 64 GB are not run, because INIT clears 16 bytes of
+  metadata per host page, 1 GB at 256 GB. The largest runs are 16,384 host pages and about
+  17 MB of DRAM, and `init_bad_layout` checks only the lower limits.
 - Cold reads of more than 16 beats, and cold reads behind an open read of their ID that is
-  not queued for decoding, hold their read buffer block from acceptance until their decode
-  ends (design review P17). A 16-beat cold read waits on AR for a free aligned block before
-  it is known to be cold, and the reads behind it wait too: without a parked write, hot
-  responses in the first phase of `parked_migration_throughput` pause for up to 654
-  cycles, and seed 6 reaches 45% of port bandwidth.
+  not yet queued for decoding, hold their read buffer block until their decode ends,
+  because only short cold reads give their block back (design review P17). A 16-beat cold
+  read waits on AR for a free aligned block before it is known to be cold, and the reads
+  behind it wait too. Without a parked write, hot responses in the first phase of
+  `parked_migration_throughput` pause for up to 654 cycles, and seed 6 reaches 45% of port
+  bandwidth.
 - Reads accepted on AR use at most 112 of the 128 read buffer beats, because the top 16
   are kept for cold reads, so only one 64-beat read can be open at a time. Long hot bursts
   were not measured beyond `perf_hot_large`.
 - The testbench's check of unanswered read beats leaves out reads of up to 16 beats to
-  pages the model holds cold. The model does not follow policy migrations, so the check is
-  weaker there.
+  pages the model holds cold, because the model does not follow policy migrations.
 - The bounded proof of per-ID order ties the cold read buffer inputs (give-back and late
   allocation) to zero, so they are checked only by simulation assertions.
 - The metadata cache's wait bound for a miss to a set held by migrations (1,024 cycles
@@ -273,6 +306,8 @@ when their line is gone, and rows whose line moved follow it.
   an unpin of that set.
 - The metadata cache unit testbench accepts any pin refusal in a set that holds a
   reservation, and does not check that other pages never take a way of a reserved set.
+- `meta_pinned_set` checks that three frames are written at once, which asks for more
+  than the specification promises and has no margin on the seeds that pass.
 - A host request that waits on a migration for more than 24,577 later requests still
   stops intake, because the 16-bit sequence number could not otherwise order it. The
   specified wait of a write behind a promotion can exceed that with many migrations and
@@ -285,10 +320,11 @@ when their line is gone, and rows whose line moved follow it.
   in sixteen from hot traffic. The cost was not measured.
 - A read of the page of a write whose last W beat waits for a tag waits for it even when
   their lines do not overlap, and while a write that will be rejected waits, every later
-  read is held on AR. No test holds back a read of another page behind such a write.
+  read is held on AR, because the front end compares pages only. No test holds back a read
+  of another page behind such a write.
 - Planted fault M36 is waived with its reason in `dv/mutants/waived.txt`. M27 is killed by
-  the memory arbiter's unit testbench only. `mig_rotation` makes a compressor burst wait
-  while another migration source is granted, but no promotion fetch is seen waiting.
+  the memory arbiter's unit testbench only, because `mig_rotation` sees no promotion fetch
+  waiting.
 - When several writes wait on one refused zero-page fill, statistics counter 14 rises once.
   `stress_mixed` checks the counter exactly only where refused writes are serialized or
   absent.
