@@ -157,11 +157,11 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | elaboration of the four file lists in Yosys: latches, combinational loops, undriven and multiply driven nets, paths from an input to an output of `bic_top` | none | none on the four builds, and no path from an input to an output | `make elab` |
 | Murphi models of the page protocol, checking ownership, data, order and deadlock | pass, each within 5 minutes | messages: pass, 2,100,987 states in 106 s; pipeline: pass, 3,818,786 states in 69 s; each of the four variants with one review fix switched off gives a counterexample | `make model` |
 | planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 35 rows (17 in control logic, 18 in data): 34 killed, 1 waived (M36) | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 96.0% (93.0% to 100% per folder) | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 97.3% (95.1% to 100% per folder) | `make coverage` |
-| cover points of the test plan, top-level tests | every bin of a required point hit | 18 of 18 required points, 94 of 94 bins; 13 reported points with 36 of 40 bins | `make coverage` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 96.5% (94.1% to 100% per folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 97.5% (95.1% to 100% per folder) | `make coverage` |
+| cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 94 of 94 bins; 13 reported points with 38 of 42 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9, and the same properties in Verilator | pass | 4 of 4 tasks pass (the allocator proof took 939 s of its 1,800 s limit on a loaded machine), 6 of 6 Verilator runs pass | `make formal` |
-| `.ci/run` on a clean clone, 8 cores | aim of 30 minutes | 40 minutes 51 seconds with layouts, a whole-block synthesis and seed sweeps beside it (518 passed, 0 failed); 22 minutes 6 seconds on an earlier tree on an unloaded machine | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores, empty HOME | aim of 30 minutes | 27 minutes 0 seconds on an idle machine (545 passed, 1 failed, the listed `perf_hot_large`). That run failed `make mutants` because the line of M21 had moved, and M21 was then moved and run alone (killed by an assertion, 171 s) | `.ci/run` |
 
 The cold read latency counts from the AR handshake to the first R beat. The steady
 decompressor rate counts the 960 bytes of lines 2 to 16 of a block over the cycles from its
