@@ -1,8 +1,12 @@
 set clock_port i_clk
 set clock_period 3125
 set input_delay_max 625
-set input_delay_min 50
 set output_delay_max 625
+
+# Every layout is a unit of one block, so an input may change as early as the output of a
+# neighbouring layout is allowed to, which is at the reference edge. The minimum input and
+# output delays are therefore both zero.
+set input_delay_min 0
 set output_delay_min 0
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
