@@ -3,10 +3,11 @@ set clock_period 3125
 set input_delay_max 625
 set output_delay_max 625
 
-# Every layout is a unit of one block, so an input may change as early as the output of a
-# neighbouring layout is allowed to, which is at the reference edge. The minimum input and
-# output delays are therefore both zero.
-set input_delay_min 0
+# An input of a layout changes no earlier than a flop of the neighbouring layout can change
+# its output after the same edge. The fastest clock-to-output of the library's flops at BC
+# is 32 ps (DFFHQNx1 at its smallest slew and load), so inputs are given 30 ps, and outputs
+# are checked against the edge itself.
+set input_delay_min 30
 set output_delay_min 0
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
