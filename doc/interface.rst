@@ -176,8 +176,9 @@ The ordering contract is:
 The block stalls AR, AW and W when it has no tag, read buffer space or write buffer space
 left. It has 64 read tags, 64 write tags, a read buffer of 128 beats and a write buffer of
 128 beats. A read takes its read buffer space at acceptance, from the 112 beats that are not
-kept for cold reads. A read tag and its buffer space are released
-when the last beat of the response has entered the R output queue, and a write tag when
+kept for cold reads. A request takes an aligned block of the next power of two at or
+above its beat count, so a 48-beat read takes 64 beats. A read tag and its buffer space
+are released when the last beat of the response has entered the R output queue, and a write tag when
 its B has entered the B output register, so while RREADY or BREADY is held low up to four
 more requests of each direction can be accepted than the tags alone would allow. A write
 burst longer than the free write buffer space takes at most one beat and then waits with
@@ -199,6 +200,12 @@ In the same way, the last W beat of a write can be taken while the write still w
 write tag or write buffer space. A read of the same page taken on AR in that time waits
 inside the block until the write is placed, and AR stays low meanwhile. Reads of other pages
 are not held back, except behind a write that is to be rejected.
+
+A request whose line range overlaps that of an earlier request still waiting for its memory
+access, where either of the two is a write, waits until that access is done, because the
+memory may complete transfers of different IDs in any order. With memory answering at the
+latency of the performance targets, twelve writes to one line accepted two cycles apart
+take up to 384 cycles from acceptance to their B.
 
 A request that waits for a long time, such as a write to a compressed page that waits on
 the promotion of its page, holds back requests to other pages only after many later
@@ -369,7 +376,8 @@ value modulo 65,536, so two accesses ``D`` cycles apart leave stamps that differ
 epoch that has passed since the stamp and then adds one, saturating at 63. The epochs passed
 are the counter minus the stamp modulo 65,536, so the count is exact for idle times below
 65,536 epochs, reaches zero after six, and an idle time of exactly ``k x 65,536`` epochs is
-seen as none. Every accepted request updates the count exactly once.
+seen as none. Every accepted request that is not rejected updates the count exactly once,
+unless its entry fails validation or its metadata read fails.
 
 Tiers
 -----
@@ -415,7 +423,10 @@ state, the cap is not zero, more 3 KB extents than ``EXT_LOW_WM`` are free, and 
 have fallen below ``FRAME_LOW_WM`` and not yet reached ``FRAME_HIGH_WM``. In that time a scanner reads the metadata region
 from DRAM, one 64-byte line at a time, wrapping over the host pages. It offers a hot page
 for demotion when its ``MIG`` is none and its ``HOT``, decayed to the current epoch, is at
-or below ``THRESH.DEMOTE``.
+or below ``THRESH.DEMOTE``. The scanner judges only ``TIER``, ``MIG`` and the decayed
+``HOT``, so it can offer a page whose entry fails validation. No migration follows, and the
+demotion's metadata fill, if the entry is not cached, logs ``META`` with ID 0 and the page
+address. An RRESP error on a scanner read is not logged, and the scanner skips that line.
 
 The scanner sees DRAM only, so during the same time the metadata cache writes back its
 dirty entries without evicting them. It visits one set at a time, in cycles in which no
@@ -440,7 +451,10 @@ migration ends without an error record and leaves the page as it was. A host wri
 waited on a refused policy promotion is then taken as a write to a cold page, and starts a
 promotion of its own. No other allocation
 request is refused. A request to a pool whose free items are all in its DRAM stack waits
-for a refill and is not refused.
+for a refill and is not refused. When that refill fails, the pointers of the stack line it
+read no longer count as free. The request is then refused if the free count has fallen to
+its limit, so a write that waits on the fill or promotion gets SLVERR with cause
+``ALLOC``, and otherwise it waits for the next refill.
 
 Memory traffic of policy migrations (migration class) is limited by the bandwidth cap.
 Every ``CAP_INTERVAL`` cycles the block adds ``CAP.BEATS`` tokens, at most 128 at a time,
@@ -490,7 +504,8 @@ Software programs the layout, sets ``CMD.INIT`` and waits until ``STATUS.INIT_BU
 clear. INIT is accepted only while ``CTRL.ENABLE`` is clear and ``STATUS.IDLE`` is set.
 It checks the layout, writes zeros over the whole metadata region through the memory port,
 empties every free stack, sets every pool's bump index to zero, invalidates the metadata
-cache and clears the fatal state. An accepted INIT first clears ``STATUS.INITIALIZED``,
+cache and clears the fatal state. INIT leaves the error log and the statistics counters as
+they are. An accepted INIT first clears ``STATUS.INITIALIZED``,
 ``STATUS.INIT_CFG_ERR`` and ``STATUS.INIT_MEM_ERR``. INIT fails, sets
 ``STATUS.INIT_CFG_ERR`` (or ``STATUS.INIT_MEM_ERR`` for a memory error) and leaves
 ``STATUS.INITIALIZED`` clear when any of these holds:
@@ -499,6 +514,8 @@ cache and clears the fatal state. An accepted INIT first clears ``STATUS.INITIAL
 * ``POOL_BASE(0)`` is not a multiple of 8, or ``POOL_COUNT(0)`` is below 16;
 * a region (metadata, a pool, a stack) does not lie inside ``DRAM_PAGES x 8`` units;
 * a BRESP error occurs while the metadata region is cleared.
+
+An INIT that fails a layout check makes no memory access.
 
 ``CTRL.ENABLE`` can be set only while ``STATUS.INITIALIZED`` is set and no command is busy.
 A write that sets it at another time is ignored and logged (cause ``CMD_REFUSED``). While ENABLE is clear, every new host request is rejected
@@ -516,7 +533,7 @@ that is not accepted is ignored, counted and logged (cause ``CMD_REFUSED``). Com
 INIT or FLUSH sets ``IRQ_STATUS.CMD_DONE``.
 
 The block is idle when no host request is outstanding, no migration is in flight and no
-memory transfer is outstanding.
+memory transfer is outstanding. ``STATUS.IDLE`` reads 0 while INIT or FLUSH is busy.
 
 A command is judged by the state of the block in the cycle of its APB access phase. It is
 refused when that cycle comes before the last response of an outstanding memory transfer
@@ -776,7 +793,10 @@ address is the host byte address of the request where there is one
 range, and for a request rejected at acceptance its AxADDR as given), and otherwise the DRAM
 byte address concerned (zero-extended). A record of the metadata cache made at a fill
 (``META`` or ``META_FILL``) carries the host address of the page (page x 4096) and ID 0. A
-``FATAL_WB`` record carries the DRAM address of the metadata line and ID 0.
+``FATAL_WB`` record carries the DRAM address of the metadata line and ID 0. A
+``CMD_REFUSED`` record and an ``INIT_CFG`` record of a layout check carry address zero, and
+an ``INIT_CFG`` record of a BRESP error on the clear carries the byte address of the metadata
+region.
 The sources are numbered, lowest first: the host AXI front end, the request pipeline, the
 metadata cache, the allocator, the migration engine, and the register block's
 own records (a refused command or ``CTRL.ENABLE`` setting before an INIT failure). The ID
@@ -785,7 +805,8 @@ is the host AXI ID of the request where there is one, and otherwise zero, with t
 refused setting of ``CTRL.ENABLE``. An ``INIT_CFG`` record carries a mask of the failed
 checks: bit 0 host size, bit 1 DRAM size, bit 2 frame base alignment, bit 3 fewer than 16
 frames, bit 4 metadata region, bit 5 a pool region, bit 6 a free stack, bit 15 a BRESP
-error on the clear. A record of a migration carries the page address and, as ID, the
+error on the clear. A ``FATAL_SPILL`` or ``FATAL_REFILL`` record carries the pool number as
+ID. A record of a migration carries the page address and, as ID, the
 migration slot. An allocation failure or a migration error is therefore logged once by the
 migration, and once more for every write that waited on it and is answered with SLVERR,
 with that request's address and ID.
@@ -826,7 +847,11 @@ Error causes
      - a host data transfer returns RRESP or BRESP not OKAY
    * - 7
      - ``STREAM``
-     - a compressed block fails validation
+     - a compressed block fails validation, which an LZ4 block does when an offset is zero
+       or reaches before the block start, a length runs past the stored bytes or past 1,024
+       output bytes, the stored bytes do not decode to exactly 1,024 bytes, the block ends
+       with a match, or a match starts less than 12 bytes before the end or ends less than
+       5 bytes before it
    * - 8
      - ``ALLOC``
      - a write needs a frame and none can be allocated
@@ -981,10 +1006,10 @@ The following cases have a defined outcome.
      - the item counts as free, in ``FREE_COUNT`` and for the refusal rules alike, from
        a cycle after the releasing migration has written the metadata entry, and the
        choice of that cycle is free
-   * - requests to one page, or to pages of one metadata line, that wait on a metadata read
-       that fails
+   * - requests to one page that wait on a metadata read that fails
      - every one is answered with SLVERR (cause ``META_FILL``). A request that looks the
-       page up after the failure starts a new read.
+       page up after the failure starts a new read. Each page's miss makes its own read of
+       the metadata line, so a request to another page of that line never waits on it.
    * - INIT or FLUSH while host traffic or migrations are in flight
      - refused and logged, nothing changes
    * - a host request while ENABLE is clear
