@@ -128,17 +128,17 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hot read hit, added latency over the DRAM model's 26 cycles | at most 6 | 6 | `make test` (perf_latency) |
-| hot write hit, added latency | at most 6 | 6 | `make test` (perf_latency) |
-| hot writes a few cycles apart, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
-| single-beat hot writes queued back to back, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
-| random 64 B hot reads and writes, 2,048 pages | at least 90% | 99.98% | `make test` (perf_hot_random) |
-| random 64 B hot reads and writes, 4,096 pages, twice the metadata cache | at least 90% | 49.3% (missed) | `make test` (perf_hot_large) |
+| hot read hit, added latency over the DRAM model's 26 cycles, overlapping no line of an earlier request still waiting for memory | at most 6 | 6 | `make test` (perf_latency) |
+| hot write hit, added latency, without such an overlap | at most 6 | 6 | `make test` (perf_latency) |
+| hot writes a few cycles apart, without such an overlap, added latency | at most 6 | 6 | `make test` (perf_write_queue) |
+| single-beat hot writes queued back to back, without such an overlap, added latency | at most 6 | 6 | `make test` (write_queue_latency) |
+| random 64 B hot reads and writes, 2,048 pages, share of one 64-byte beat per cycle, reads and writes together | at least 90% | 99.98% | `make test` (perf_hot_random) |
+| random 64 B hot reads and writes, 4,096 pages, twice the metadata cache, the same share | at least 90% | 49.3% (missed) | `make test` (perf_hot_large) |
 | the same with a write parked on a slow zero-page fill | at least 90% | 100.00% | `make test` (parked_throughput) |
-| hot reads with every write tag busy, share of port | reported | 89.25% | `make test` (perf_write_tags_full) |
+| hot reads with every write tag busy, read beats as a share of one 64-byte beat per cycle | reported | 89.25% | `make test` (perf_write_tags_full) |
 | host requests accepted with every response held back, single beats | 64 reads and 64 writes | 68 reads and 66 writes | `make test` (full_tags) |
 | memory requests outstanding with every DRAM response held 1,500 cycles | 64 reads and 64 writes | 64 reads and 64 writes, alone and at once (seeds 1 to 3) | `make test` (mem_outstanding) |
-| hot reads and writes beside 24 open cold reads, with a write parked on a policy promotion | reported | 87% to 96% of the port (seeds 1 to 8) | `make test` (parked_migration_throughput) |
+| hot reads and writes beside 24 open cold reads, with a write parked on a policy promotion, share of one 64-byte beat per cycle, reads and writes together | reported | 87% to 96% (seeds 1 to 8) | `make test` (parked_migration_throughput) |
 | cold 64 B read on a metadata hit, first data, worst of lines 0 to 63 per corpus | at most 160 cycles | 116 to 132 | `make test` (cold_latency) |
 | the same while a policy promotion decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_promote) |
 | the same while a promotion that a host write waits on decodes | at most 160 cycles | 116 to 133 | `make test` (cold_latency_urgent) |
