@@ -41,9 +41,10 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Hold is repaired with 30 ps to spare, because routing took up to 7.4 ps of hold slack
-# at BC after the repair before it.
-export HOLD_SLACK_MARGIN = 30
+# Hold is repaired with 15 ps to spare, twice the 7.4 ps of BC hold slack that routing took
+# from a layout repaired to zero. A 30 ps margin ran the decompressor fetch past the flow's
+# hold buffer limit at the write-data inputs of its macros.
+export HOLD_SLACK_MARGIN = 15
 
 # A few overflows left by global routing are passed on to the detailed router, whose
 # DRC count decides the layout.
