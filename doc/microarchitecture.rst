@@ -876,8 +876,15 @@ repair reached the flow's buffer limit at 1,012 buffers with -102.8 ps left. Wit
 ports referred to a flop, CTS of the copy unit inserts 229 hold buffers and meets hold.
 
 Global routing may leave a few overflows to the detailed router, whose DRC count decides
-the layout, and hold is repaired with 30 ps to spare, because routing took up to 7.4 ps of
-hold slack at BC from a layout repaired to zero.
+the layout, and hold is repaired with 15 ps to spare, twice the 7.4 ps of BC hold slack
+that routing took from a layout repaired to zero. With 30 ps the decompressor fetch reached
+the flow's hold buffer limit at its macro write-data inputs.
+
+Every layout gives its inputs a minimum delay of 30 ps and checks its outputs against the
+reference edge itself. An input changes no earlier than a flop of the neighbouring layout
+can change its output, and the fastest clock-to-output of the library's flops at BC is
+32 ps (``DFFHQNx1`` at its smallest slew and load). A receiving layout therefore never
+counts on more hold margin at its inputs than the driving layout provides.
 
 A unit with many port bits for its cells is bound by its pins. Its utilization is lowered
 until the die edge holds no more than about 8 port bits per micron, the density at which the
