@@ -876,9 +876,9 @@ repair reached the flow's buffer limit at 1,012 buffers with -102.8 ps left. Wit
 ports referred to a flop, CTS of the copy unit inserts 229 hold buffers and meets hold.
 
 Global routing may leave a few overflows to the detailed router, whose DRC count decides
-the layout, and hold is repaired with 15 ps to spare, twice the 7.4 ps of BC hold slack
-that routing took from a layout repaired to zero. With 30 ps the decompressor fetch reached
-the flow's hold buffer limit at its macro write-data inputs.
+the layout, and hold is repaired with 10 ps to spare, above the 7.4 ps of BC hold slack
+that routing took from a layout repaired to zero. A larger margin ran the decompressor
+fetch into the flow's hold buffer limit at its macro write-data inputs.
 
 Every layout gives its inputs a minimum delay of 30 ps and checks its outputs against the
 reference edge itself. An input changes no earlier than a flop of the neighbouring layout
