@@ -478,10 +478,25 @@ The first host request that finds no entry of its set to take reserves the set f
 page, unless a page already holds the reservation. Until a host request finds the reserved
 page's entry in the cache, no other page takes an entry of that set or starts a migration
 in it. Such a request waits and is retried when the reservation ends, and a policy offer
-is dropped. The reservation also ends when the page's metadata read fails, and at INIT.
+is dropped. While the reservation is held, a request to any other page also waits while 15
+metadata reads are in flight, or while the entry it would take is dirty and only one
+write-back buffer is free, because the last of each is kept for the reserved page. The
+reservation also ends when the page's metadata read fails, and at INIT. In the fatal state
+it ends when a request to the page is answered. Requests to other pages are served after
+it, in no fixed order.
+
 Once a migration of the set has ended, the reserved page's entry is found within 1,024
-cycles, as long as every metadata read is answered within 256 cycles. Requests to other
-pages are served after it, in no fixed order.
+cycles, or in the fatal state its request is answered within that time, as long as both of
+these hold from the end of the migration on:
+
+* every metadata read is answered within 256 cycles;
+* every metadata write-back is answered within 256 cycles.
+
+Each is counted from the first cycle in which the metadata cache asks the memory port for
+it, so the wait at the memory port for arbitration and a free ID is included. The second
+condition also covers a write-back of the reserved page's own entry, because the read of
+that entry waits for its B. Without these conditions the reserved page is still served, but
+with no bound.
 
 Commands
 --------

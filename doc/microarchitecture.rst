@@ -254,6 +254,23 @@ it clears the register and sends a retry wake. Without the register a replay wok
 unpin or a fill reached stage 2 several cycles after newer requests, which took the freed
 way first, so the oldest miss of a contested set could wait without bound.
 
+The same replay delay applies to miss registers and write-back slots, which misses of
+every set share. While the register is held, stage 2 lets another page allocate only when
+``bic_meta_mshr`` reports a second free register (``o_spare_ok``), and take a dirty victim
+only when two write-back slots are free. The cleaning walk of ``bic_meta_flush`` then starts
+a step only while three slots are free, because it checks the count in stage 1 and two of
+its steps can be in flight. In the fatal state the host pipeline answers a request in stage
+3 whatever the lookup returned, so a host op of the reserved page in stage 3 also clears
+the register. Stage 3 is used rather than stage 2 because the fatal state can begin
+between the two.
+
+The wait bound of the specification is checked by a simulation assertion in
+``bic_meta_decide``, which counts from the first unpin in the reserved set until the
+register clears. Simulation counters in ``bic_meta_cache`` keep the age of every metadata
+read (by miss register) and write-back (by slot) from its first request cycle at the
+cache's memory ports to its response. Once one of them passes 256 cycles during a wait,
+that wait is not checked (``i_memory_late``).
+
 Each hotness field also holds a written flag, which every host write hit sets (a replay
 that is not counted too, which also dirties the entry) and a fill or a migration commit
 clears. The entry RAM cannot be written in the cycle of a host hit, so

@@ -1246,6 +1246,9 @@ not marked required are printed as reported.
    * - ``bic_meta_decide.refused_page_after_unpin``
      - no
      - a page whose miss was refused is looked up again after a migration of its set ends
+   * - ``bic_meta_decide.reservation_ended_in_fatal_state``
+     - no
+     - a host request to the reserved page is answered in the fatal state
    * - ``meet_cg.meeting``
      - no
      - in the tests of the meeting cases, each meeting placed as intended: a rejected write

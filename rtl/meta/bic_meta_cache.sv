@@ -126,6 +126,7 @@ module bic_meta_cache
   logic        [     MSHRS-1:0]              mshr_valid;
   logic                                      mshr_free_ok;
   logic        [    MSHR_W-1:0]              mshr_free_index;
+  logic                                      mshr_spare;
   logic                                      mshr_busy;
   logic                                      alloc_valid;
   logic        [     WAY_W-1:0]              victim_way;
@@ -135,6 +136,8 @@ module bic_meta_cache
   logic        [      WB_W-1:0]              wb_free_index;
   logic        [WB_COUNT_W-1:0]              wb_free_count;
   logic                                      wb_busy;
+  logic                                      reserved;
+  logic                                      memory_late;
   logic                                      wb_alloc;
   logic        [    PAGE_W-1:0]              wb_page;
   logic                                      wb_data_valid;
@@ -198,6 +201,7 @@ module bic_meta_cache
       .i_init         (i_init),
       .i_flush        (i_flush),
       .i_clean        (i_clean),
+      .i_reserved     (reserved),
       .i_free_cycle   (!hold_r && !i_req_valid),
       .i_hold         (hold_r),
       .i_fill_pending (fill_head_valid),
@@ -313,6 +317,7 @@ module bic_meta_cache
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init           (i_init),
+      .i_fatal          (i_cfg.fatal),
       .i_epoch          (i_epoch),
       .i_s2_req         (s2_kind_r == KIND_REQ),
       .i_s2_flush       (s2_kind_r == KIND_FLUSH),
@@ -344,12 +349,14 @@ module bic_meta_cache
       .i_mshr_valid     (mshr_valid),
       .i_mshr_free_ok   (mshr_free_ok),
       .i_mshr_free_index(mshr_free_index),
+      .i_mshr_spare     (mshr_spare),
       .o_alloc_valid    (alloc_valid),
       .o_victim_way     (victim_way),
       .o_arm_valid      (arm_valid),
       .o_arm_index      (arm_index),
       .i_wb_free_ok     (wb_free_ok),
       .i_wb_free_index  (wb_free_index),
+      .i_wb_spare       (wb_free_count > WB_COUNT_W'(1)),
       .i_wb_done        (wb_done),
       .o_wb_alloc       (wb_alloc),
       .o_wb_page        (wb_page),
@@ -365,6 +372,8 @@ module bic_meta_cache
       .o_rsp_valid      (o_rsp_valid),
       .o_rsp            (o_rsp),
       .o_retry_wake     (o_retry_wake),
+      .o_reserved       (reserved),
+      .i_memory_late    (memory_late),
       .o_stat_hit       (stat_hit),
       .o_stat_miss      (stat_miss)
   );
@@ -395,6 +404,7 @@ module bic_meta_cache
       .o_valid        (mshr_valid),
       .o_free_ok      (mshr_free_ok),
       .o_free_index   (mshr_free_index),
+      .o_spare_ok     (mshr_spare),
       .i_alloc_valid  (alloc_valid),
       .i_alloc_index  (mshr_free_index),
       .i_alloc_page   (s2_page_r),
@@ -513,6 +523,43 @@ module bic_meta_cache
       (s2_kind_r != KIND_FLUSH) && !s3_flush;
 
 `ifndef SYNTHESIS
+  // metadata reads and write-backs outstanding at the ports
+  localparam int ANSWER_WAIT_MAX = 256;
+
+  int unsigned read_age_r[MSHRS];
+  int unsigned write_age_r[WB_SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < MSHRS; m++) begin
+      if (!i_rst_n || i_init || (i_rd_valid && (i_rd_info.src == SRC_W'(RD_SRC_META)) &&
+                                 (i_rd_info.ctx[MSHR_W-1:0] == MSHR_W'(m)))) begin
+        read_age_r[m] <= 0;
+      end else if ((read_age_r[m] != 0) ||
+                   (o_rd_req_valid && (o_rd_req.ctx[MSHR_W-1:0] == MSHR_W'(m)))) begin
+        read_age_r[m] <= read_age_r[m] + 1;
+      end
+    end
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      if (!i_rst_n || i_init || (i_wr_rsp_valid && (i_wr_rsp.src == SRC_W'(WR_SRC_META)) &&
+                                 (i_wr_rsp.ctx[WB_W-1:0] == WB_W'(s)))) begin
+        write_age_r[s] <= 0;
+      end else if ((write_age_r[s] != 0) ||
+                   (o_wr_req_valid && (o_wr_req.ctx[WB_W-1:0] == WB_W'(s)))) begin
+        write_age_r[s] <= write_age_r[s] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    memory_late = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      memory_late = memory_late || (read_age_r[m] > ANSWER_WAIT_MAX);
+    end
+    for (int s = 0; s < WB_SLOTS; s++) begin
+      memory_late = memory_late || (write_age_r[s] > ANSWER_WAIT_MAX);
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !hold_r)
   else $error("bic_meta_cache: request during hold");
 
@@ -534,6 +581,8 @@ module bic_meta_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wb_err_valid |-> err_queue_ready && (err_queue_count < 3'd4))
   else $error("bic_meta_cache: write-back error record dropped");
+`else
+  assign memory_late = 1'b0;
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ module bic_meta_decide
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     input  logic                                      i_init,
+    input  logic                                      i_fatal,
     input  logic        [   EPOCH_W-1:0]              i_epoch,
     input  logic                                      i_s2_req,
     input  logic                                      i_s2_flush,
@@ -38,12 +39,14 @@ module bic_meta_decide
     input  logic        [   ENTRY_W-1:0]              i_entry_rdata    [META_WAYS],
     input  logic        [     MSHRS-1:0]              i_mshr_valid,
     input  logic                                      i_mshr_free_ok,
+    input  logic                                      i_mshr_spare,
     input  logic        [    MSHR_W-1:0]              i_mshr_free_index,
     output logic                                      o_alloc_valid,
     output logic        [     WAY_W-1:0]              o_victim_way,
     output logic                                      o_arm_valid,
     output logic        [    MSHR_W-1:0]              o_arm_index,
     input  logic                                      i_wb_free_ok,
+    input  logic                                      i_wb_spare,
     input  logic        [      WB_W-1:0]              i_wb_free_index,
     input  logic                                      i_wb_done,
     output logic                                      o_wb_alloc,
@@ -60,6 +63,10 @@ module bic_meta_decide
     output logic                                      o_rsp_valid,
     output mc_rsp_t                                   o_rsp,
     output logic                                      o_retry_wake,
+    output logic                                      o_reserved,
+    /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
+    input  logic                                      i_memory_late,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                      o_stat_hit,
     output logic                                      o_stat_miss
 );
@@ -118,9 +125,13 @@ module bic_meta_decide
   // reservation
   logic                                     reserve_valid_r;
   logic        [     PAGE_W-1:0]            reserve_page_r;
+  logic                                     reserve_foreign;
   logic                                     reserve_other;
   logic                                     reserve_take;
   logic                                     reserve_release;
+  logic                                     reserve_end_fatal;
+  logic                                     mshr_ok;
+  logic                                     wb_ok;
 
   // victim choice
   logic        [  META_WAYS-1:0]            eligible;
@@ -243,7 +254,7 @@ module bic_meta_decide
       victim_ok = 1'b0;
     end else if (victim_empty != '0) begin
       victim_way = lowest(victim_empty);
-    end else if ((victim_dirty != '0) && i_wb_free_ok) begin
+    end else if ((victim_dirty != '0) && wb_ok) begin
       victim_way = rotate_pick(victim_dirty, victim_start_r);
       victim_writeback = 1'b1;
     end else if (victim_clean != '0) begin
@@ -264,20 +275,38 @@ module bic_meta_decide
   // A host miss refused for want of a way reserves its set until a host lookup finds its page.
   // Meanwhile no other page takes or pins a way of the set, because a replay woken by an unpin
   // or a fill reaches this stage several cycles behind new requests.
-  assign reserve_other = reserve_valid_r && (reserve_page_r[SET_W-1:0] == s2_set) &&
-      (reserve_page_r != i_page);
+  assign reserve_foreign = reserve_valid_r && (reserve_page_r != i_page);
+  assign reserve_other = reserve_foreign && (reserve_page_r[SET_W-1:0] == s2_set);
   assign reserve_take = !reserve_valid_r && is_host_op && !hit && !merge && !victim_ok;
   assign reserve_release = reserve_valid_r && (reserve_page_r == i_page) &&
       ((is_host_op && hit) || (i_fill_apply && i_fill_err));
 
+  // In the fatal state the host pipeline answers every request in stage 3 whatever the
+  // lookup found, so the reserved page's answer there ends the reservation.
+  assign reserve_end_fatal = reserve_valid_r && i_fatal && s3_req_r && s3_host_op_r &&
+      (s3_page_r == reserve_page_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin
       reserve_valid_r <= 1'b0;
-    end else if (reserve_take || reserve_release) begin
+    end else if (reserve_take || reserve_release || reserve_end_fatal) begin
       reserve_valid_r <= reserve_take;
-      reserve_page_r  <= i_page;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (reserve_take) begin
+      reserve_page_r <= i_page;
+    end
+  end
+
+  assign o_reserved = reserve_valid_r;
+
+  // While a set is reserved, other pages leave the last free miss register and write-back
+  // slot to the reserved page. Without this, newer misses of other sets could take every
+  // register freed after the unpin.
+  assign mshr_ok = i_mshr_free_ok && (!reserve_foreign || i_mshr_spare);
+  assign wb_ok = i_wb_free_ok && (!reserve_foreign || i_wb_spare);
 
   // op code and tag compare are meaningless for a fill or flush step
   assign is_host_op = i_s2_req && ((i_op == OP_HOST_READ) || (i_op == OP_HOST_WRITE));
@@ -312,7 +341,7 @@ module bic_meta_decide
         end
       end else if (merge) begin
         status = MC_MISS;
-      end else if (i_mshr_free_ok && victim_ok) begin
+      end else if (mshr_ok && victim_ok) begin
         status   = MC_MISS;
         allocate = 1'b1;
       end
@@ -429,7 +458,7 @@ module bic_meta_decide
       wake_r <= 1'b0;
     end else begin
       wake_r <= i_fill_apply || (i_s2_req && unpin) || i_wb_done || conservative_wake ||
-          reserve_release;
+          reserve_release || reserve_end_fatal;
     end
   end
 
@@ -548,12 +577,14 @@ module bic_meta_decide
       i_hot_row[hit_way][WRITTEN_BIT-1:0]) : (!o_hot_write && (o_next_dirty == i_row_dirty)))
   else $error("bic_meta_decide: a lookup that does not count changed the hotness");
 
-  // once a way of its set has been unpinned, the reserved page is found within UNPIN_WAIT_MAX
-  // cycles
+  // Once a way of its set has been unpinned, the reservation ends within UNPIN_WAIT_MAX
+  // cycles. The bound rests on timely metadata reads and write-backs, so a wait is not checked
+  // once one of them has been outstanding at the cache's ports for too long.
   localparam int UNPIN_WAIT_MAX = 1024;
 
   logic        blocked_miss;
   logic        watch_unpinned_r;
+  logic        watch_excused_r;
   int unsigned watch_wait_r;
 
   assign blocked_miss = is_host_op && !hit && !merge && (eligible == '0);
@@ -561,20 +592,26 @@ module bic_meta_decide
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init || !reserve_valid_r) begin
       watch_unpinned_r <= 1'b0;
+      watch_excused_r <= 1'b0;
       watch_wait_r <= 0;
     end else if (watch_unpinned_r) begin
       watch_wait_r <= watch_wait_r + 1;
+      watch_excused_r <= watch_excused_r || i_memory_late;
     end else begin
       watch_unpinned_r <= i_s2_req && unpin && (s2_set == reserve_page_r[SET_W-1:0]);
+      watch_excused_r  <= i_memory_late;
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_unpinned_r |-> watch_wait_r <= UNPIN_WAIT_MAX)
+      watch_unpinned_r && !watch_excused_r && !i_memory_late |-> watch_wait_r <= UNPIN_WAIT_MAX)
   else $error("bic_meta_decide: reserved page not found %0d cycles after an unpin", watch_wait_r);
 
   miss_blocked_by_pins :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_miss);
+
+  reservation_ended_in_fatal_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reserve_end_fatal);
 
   refused_page_after_unpin :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

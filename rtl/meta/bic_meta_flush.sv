@@ -8,6 +8,7 @@ module bic_meta_flush
     input  logic                  i_init,
     input  logic                  i_flush,
     input  logic                  i_clean,
+    input  logic                  i_reserved,
     input  logic                  i_free_cycle,
     input  logic                  i_hold,
     input  logic                  i_fill_pending,
@@ -39,7 +40,8 @@ module bic_meta_flush
 
   // One dirty way per bubble, a write-back slot kept for the step already in stage 2. The
   // cleaning walk writes back in cycles without a lookup or fill and always leaves one slot
-  // for the op in stage 2, which may evict a dirty way.
+  // for the op in stage 2, which may evict a dirty way. While a set is reserved it leaves a
+  // second one, which only the reserved page may take.
   assign candidates = i_dirty_ways & ~mask_r;
 
   always_comb begin
@@ -48,7 +50,7 @@ module bic_meta_flush
       slot_ok = i_s2_flush ? (i_wb_free_count > WB_COUNT_W'(1)) : (i_wb_free_count != '0);
     end else begin
       step = i_clean && ((candidates == '0) || (i_hold ? !i_fill_pending : i_free_cycle));
-      slot_ok = i_wb_free_count > WB_COUNT_W'(1);
+      slot_ok = i_wb_free_count > (i_reserved ? WB_COUNT_W'(2) : WB_COUNT_W'(1));
     end
   end
 

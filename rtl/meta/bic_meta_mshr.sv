@@ -16,6 +16,7 @@ module bic_meta_mshr
     output logic     [           MSHRS-1:0] o_valid,
     output logic                            o_free_ok,
     output logic     [          MSHR_W-1:0] o_free_index,
+    output logic                            o_spare_ok,
     input  logic                            i_alloc_valid,
     input  logic     [          MSHR_W-1:0] i_alloc_index,
     input  logic     [          PAGE_W-1:0] i_alloc_page,
@@ -85,6 +86,8 @@ module bic_meta_mshr
       end
     end
   end
+
+  assign o_spare_ok = $countones(~valid_r) > 1;
 
   // read issue, lowest ready register first
   always_comb begin

@@ -350,9 +350,12 @@ module tb_meta_cache;
   function automatic void check_response(op_t o);
     meta_entry_t expected;
     bit window;
+    bit answered;
     int set;
     bit bad;
     set = set_of(o.page);
+    // in the fatal state the host pipeline answers every host op in stage 3 and parks none
+    answered = cfg.fatal && is_host(o.op);
     window = prev_may_pin && (prev_issue_cycle == o.issue_cycle - 1) && (prev_set == set);
     bad = model.exists(o.page) ? entry_bad(model[o.page]) : 0;
     s3_pin = 1'b0;
@@ -368,8 +371,8 @@ module tb_meta_cache;
     if (is_host(o.op)) begin
       if (rsp.status == MC_HIT || rsp.status == MC_BAD) expect_hit++;
       if (rsp.status == MC_MISS) expect_miss++;
-      if (rsp.status == MC_HIT || rsp.status == MC_BAD) refused_page.delete(o.page);
-      if (rsp.status == MC_RETRY) refused_page[o.page] = 1;
+      if (rsp.status == MC_HIT || rsp.status == MC_BAD || answered) refused_page.delete(o.page);
+      else if (rsp.status == MC_RETRY) refused_page[o.page] = 1;
     end
     if (model_pin[o.page] != 0 && rsp.status != MC_HIT && rsp.status != MC_PIN_NO) begin
       fail($sformatf("pinned page %0h answered %s", o.page, rsp.status.name()));
@@ -466,12 +469,12 @@ module tb_meta_cache;
         end
         mshr_live[rsp.mshr] = 1;
         mshr_page[rsp.mshr] = o.page;
-        park_mshr[rsp.mshr].push_back(o);
+        if (!answered) park_mshr[rsp.mshr].push_back(o);
       end
       MC_RETRY: begin
         count_retry++;
         if (o.op == OP_MIG_WRITE || o.op == OP_MIG_UNPIN) fail("commit answered RETRY");
-        park_retry.push_back(o);
+        if (!answered) park_retry.push_back(o);
       end
       MC_PIN_NO: begin
         count_pin_no++;
@@ -1356,6 +1359,110 @@ module tb_meta_cache;
     end_test("wb_error", start);
   endtask
 
+  // In the fatal state the reserved page's request is answered without finding its entry. The
+  // reservation must end there, or no other page of the set could be pinned until INIT.
+  task automatic test_reserve_fatal();
+    int start;
+    int pages[7];
+    bit refused;
+    begin_test("reserve_fatal", start);
+    for (int t = 0; t < 7; t++) begin
+      pages[t] = page_at(130, t + 1);
+      place(pages[t]);
+    end
+    issue_percent = 100;
+    for (int t = 0; t < 4; t++) enqueue(OP_HOST_WRITE, pages[t]);
+    drain("reserve fatal, fill");
+    enqueue(OP_MIG_PIN, pages[0]);
+    enqueue(OP_MIG_PIN, pages[1]);
+    drain("reserve fatal, pins");
+
+    // two fills held at the port leave the last page no way
+    ready_percent = 0;
+    for (int t = 4; t < 7; t++) enqueue(OP_HOST_READ, pages[t]);
+    refused = 0;
+    for (int i = 0; i < 100 && !refused; i++) begin
+      step();
+      refused = refused_page.exists(pages[6]);
+    end
+    if (!refused) fail("page of a set without a free way was not refused");
+
+    cfg.fatal = 1'b1;
+    pin_busy[pages[0]] = 1;
+    enqueue(OP_MIG_UNPIN, pages[0]);
+    ready_percent = 80;
+    drain("reserve fatal, answer");
+
+    enqueue(OP_MIG_PIN, pages[4], 1);
+    drain("reserve fatal, pin");
+    if (model_pin[pages[4]] == 0) fail("pin refused after the reserved page was answered");
+    cfg.fatal = 1'b0;
+    unpin_all();
+    end_test("reserve_fatal", start);
+  endtask
+
+  // Misses of other sets take miss registers and write-back slots while a set is reserved, and
+  // with write-backs slower than the wait bound the bound is not checked. Either way every
+  // reserved page must still be served and every entry must reach memory.
+  task automatic test_reserve_slow_wb(int seed, int write_max);
+    int start;
+    int pool[$];
+    int target[$];
+    int issued;
+    string name;
+    name = $sformatf("reserve_slow_wb_%0d", seed);
+    begin_test(name, start);
+    void'($urandom(seed));
+    issue_percent = 100;
+    ready_percent = 70 + $urandom_range(0, 30);
+    read_latency_max = 200;
+    write_latency_max = write_max;
+    for (int t = 0; t < 8; t++) target.push_back(page_at(300, t));
+    for (int s = 0; s < 48; s++) begin
+      for (int t = 0; t < 6; t++) pool.push_back(page_at(s * 7 + 1, t));
+    end
+    foreach (target[i]) if (!model.exists(target[i])) place(target[i]);
+    foreach (pool[i]) if (!model.exists(pool[i])) place(pool[i]);
+    issued = 0;
+    last_progress = cycle;
+    while (issued < 5000) begin
+      int page;
+      int kind;
+      if (outstanding() < 48) begin
+        kind = $urandom_range(0, 99);
+        if (kind < 65) begin
+          enqueue(OP_HOST_WRITE, pool[$urandom_range(0, pool.size() - 1)]);
+        end else begin
+          page = target[$urandom_range(0, target.size() - 1)];
+          if (kind < 80) enqueue(OP_HOST_WRITE, page);
+          else if (kind < 88) enqueue(OP_HOST_READ, page);
+          else enqueue(OP_MIG_PIN, page, kind < 94);
+        end
+        issued++;
+      end
+      if ($urandom_range(0, 19) == 0) begin
+        foreach (model_pin[p]) begin
+          if (model_pin[p] != 0 && !pin_busy[p] && $urandom_range(0, 2) == 0) begin
+            pin_busy[p] = 1;
+            if ($urandom_range(0, 1) == 0) enqueue(OP_MIG_UNPIN, p);
+            else enqueue(OP_MIG_WRITE, p, 0, valid_entry());
+            break;
+          end
+        end
+      end
+      step();
+      if (cycle - last_progress > WATCHDOG) begin
+        fail("slow write-back stream watchdog");
+        break;
+      end
+    end
+    drain(name);
+    unpin_all();
+    do_flush();
+    do_init();
+    end_test(name, start);
+  endtask
+
   // random op streams on fixed seeds
   task automatic test_random(int seed, int ops, bit with_reset, bit with_clean = 0);
     int start;
@@ -1473,6 +1580,9 @@ module tb_meta_cache;
     test_fill_error();
     test_validation();
     test_wb_error();
+    test_reserve_fatal();
+    test_reserve_slow_wb(71, 250);
+    test_reserve_slow_wb(72, 3000);
     test_random(11, 4000, 0);
     test_random(22, 4000, 0);
     test_random(33, 4000, 1);

@@ -296,14 +296,11 @@ fails and does not fail `make test`.
 - The bounded proof of per-ID order ties the cold read buffer inputs (give-back and late
   allocation) to zero, so they are checked only by simulation assertions.
 - The metadata cache's wait bound for a miss to a set held by migrations (1,024 cycles
-  after an unpin) covers only the page that holds the set's reservation, and it is checked
-  by a simulation assertion, not proved. Requests to other pages of that set have no bound
-  of their own, and a newer request can take the set ahead of older waiters once the
-  reservation ends. The reservation holds the set's ways, not the 16 miss registers or the
-  write-back buffers, so the reserved page can still wait while misses of other sets hold
-  them. In the fatal state a reserved page whose request ends with SLVERR keeps the
-  reservation until INIT or its next access, and the wait assertion could then fire after
-  an unpin of that set.
+  after an unpin) covers only the page that holds the set's reservation, and only while
+  metadata reads and write-backs are answered within 256 cycles. It is checked under those
+  conditions by a simulation assertion, not proved. Requests to other pages of that set
+  have no bound of their own, and a newer request can take the set ahead of older waiters
+  once the reservation ends.
 - The metadata cache unit testbench accepts any pin refusal in a set that holds a
   reservation, and does not check that other pages never take a way of a reserved set.
 - `meta_pinned_set` checks that three frames are written at once, which asks for more
