@@ -428,19 +428,27 @@ host load a dirty entry may stay unseen. Two writes of one entry are never in fl
 once.
 
 A cold page becomes a candidate for a policy promotion when an access leaves its ``HOT``
-at or above ``THRESH.PROMOTE``. Policy promotions are started while ``CTRL.ENABLE`` is
-set, the block is not in the fatal state, the cap is not zero and more frames are free
-than both ``FRAME_RESERVE`` and ``FRAME_LOW_WM``. The frame request of a policy promotion
-is refused when the free frames are at or below the higher of the two, which happens when
-other allocations have taken frames since it was started. A demotion first takes a 3 KB
-extent, and that request is refused only when no 3 KB extent is free. Once the page is
-compressed, the demotion asks for an extent of the class that fits, and when that class
-has none free the page is stored in the 3 KB extent it already holds. A refused policy
-migration ends without an error record and leaves the page as it was. A host write that
-waited on a refused policy promotion is then taken as a write to a cold page, and starts a
-promotion of its own. No other allocation
-request is refused. A request to a pool whose free items are all in its DRAM stack waits
-for a refill and is not refused.
+at or above ``THRESH.PROMOTE``. Up to 256 candidates wait in the order of those accesses
+until their promotion is chosen. Such an access is kept at any rate of accesses, and is
+ignored only when its page is already waiting, when the page's policy promotion has been
+chosen and has not ended, or when 256 candidates are waiting. A page whose policy
+promotion is refused or dropped therefore becomes a candidate again only at a later
+access. INIT discards every candidate.
+
+Policy promotions are started while ``CTRL.ENABLE`` is set, the block is not in the fatal
+state, the cap is not zero and more frames are free than both ``FRAME_RESERVE`` and
+``FRAME_LOW_WM``. While these conditions hold, waiting candidates are chosen oldest first,
+and at most eight chosen policy promotions are unfinished at any time. The frame request
+of a policy promotion is refused when the free frames are at or below the higher of the
+two, which happens when other allocations have taken frames since it was started. A
+demotion first takes a 3 KB extent, and that request is refused only when no 3 KB extent
+is free. Once the page is compressed, the demotion asks for an extent of the class that
+fits, and when that class has none free the page is stored in the 3 KB extent it already
+holds. A refused policy migration ends without an error record and leaves the page as it
+was. A host write that waited on a refused policy promotion is then taken as a write to a
+cold page, and starts a promotion of its own. No other allocation request is refused. A
+request to a pool whose free items are all in its DRAM stack waits for a refill and is not
+refused.
 
 Memory traffic of policy migrations (migration class) is limited by the bandwidth cap.
 Every ``CAP_INTERVAL`` cycles the block adds ``CAP.BEATS`` tokens, at most 128 at a time,

@@ -710,8 +710,8 @@ follows, so the depth stays 16.
      - 12.37
      - 10.95
 
-The candidate table of the policy unit holds its 256 entries in flops (65,322 cells and
-10,450 flops).
+The candidate table of the policy unit holds its 256 entries in flops (49,256 cells and
+7,238 flops).
 
 The host port is large because of the hazard table. It keeps the page, line range,
 direction and age of all 128 tags in flops and compares each of them with every request in
@@ -1140,9 +1140,8 @@ usefully be reduced. At 32 entries the two field copies of the hazard table are 
      - 21,168
 
 Each count must be a power of two. The hazard table needs at least 16 entries, so that an
-entry index holds a miss or slot number, and the candidate table at least 64, because its
-minimum search reduces by eight twice. Slot numbers of the candidate table and the tags of
-the metadata store keep the widths of the full-size block. A reduced build is synthesized and
+entry index holds a miss or slot number. The tags of the metadata store keep the widths of
+the full-size block. A reduced build is synthesized and
 laid out only, and no test runs it.
 
 The executor of the decompressor (``bic_lz4_dec_exec``, 48,717 cells) has no such count.
@@ -1570,18 +1569,23 @@ OpenSTA outside the make targets, has +1,778.2 ps in the sequence queue.
 Hotness and policy
 ~~~~~~~~~~~~~~~~~~
 
-``bic_policy`` keeps up to 256 accessed cold pages with their counts in flops. Hints go
-through a four-entry queue that drops hints when full, and a hint takes two cycles: one to
-compare its page with the 256 table pages and the pages held by the engine, one to update
-its slot or to replace the slot found by a minimum search. The search runs over three
-registered stages and masks every slot written since it started, so its result is always
-a current slot. Pages whose count reaches the promotion threshold are queued in crossing
-order and offered to the migration engine while free frames are above the higher of the
-reserve and the low watermark. The demotion scanner reads metadata lines from DRAM with a
-wrapping cursor over the host pages while free frames are below the low watermark and
-until they reach the high watermark. It decays each hot entry's count to the current epoch
-with ``hot_decay`` and offers hot pages with ``MIG`` none whose decayed count is at or
-below the demotion threshold.
+``bic_policy_cand`` keeps up to 256 candidate pages in flops, in the order in which they
+crossed the promotion threshold, and takes one hint per cycle with no queue in front. A
+hint whose count is at or above the threshold is registered. In the next cycle its page is
+compared with the pages of the table, with the page that the write stage pushes in that
+cycle and with the pages held by the engine, and a page found in none of them is pushed
+at the tail of the table in the cycle after, unless all 256 entries are taken. Entries
+leave only at the head, when the oldest candidate is moved to the offer register, so the
+table is a circular queue and needs no search for a slot. Hints below the threshold are
+not kept, because a page reaches the table only by a crossing. Offers are made to the
+migration engine while free frames are above the higher of the reserve and the low
+watermark, and while fewer than eight offered pages are without their done.
+
+The demotion scanner reads metadata lines from DRAM with a wrapping cursor over the host
+pages while free frames are below the low watermark and until they reach the high
+watermark. It decays each hot entry's count to the current epoch with ``hot_decay`` and
+offers hot pages with ``MIG`` none whose decayed count is at or below the demotion
+threshold.
 
 Both kinds of migration need the block enabled, out of the fatal state and a nonzero cap.
 Demotions also need more free 3 KB extents than ``EXT_LOW_WM``. The units act on these
@@ -1593,8 +1597,9 @@ forever.
 
 The policy unit synthesized alone (``make synth BIC_FILE_LIST=rtl/policy.f
 DESIGN_NAME=bic_policy SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
-left out) has 82,253 cells and 11,506 flops. Its worst setup slack is +1,246.4 ps, on the
+left out) has 53,708 cells and 7,675 flops. Its worst setup slack is +1,246.4 ps, on the
 path from the configuration input through the promotion gate to ``o_promo_valid``. The
-candidate table has +1,427.5 ps at its flops and the scanner +1,610.3 ps. The worst path
+candidate table has +1,504.5 ps at its flops and the scanner +1,706.8 ps. The worst path
 between flops, read from the same netlist in OpenSTA outside the make targets, has
-+1,959.6 ps in the crossing queue.
++2,251.5 ps in the scanner, and the worst in the candidate table has +2,442.7 ps, from the
+registered hint through the page compare.

@@ -43,7 +43,6 @@ rtl/mem/bic_mem_port.sv
 rtl/alloc/bic_alloc_pool.sv
 rtl/alloc/bic_alloc.sv
 rtl/policy/bic_policy_pkg.sv
-rtl/policy/bic_policy_min.sv
 rtl/policy/bic_policy_cand.sv
 rtl/policy/bic_policy_scan.sv
 rtl/policy/bic_policy.sv

@@ -5,7 +5,6 @@ rtl/common/bic_ram_1r1w.sv
 rtl/common/bic_rr_arb.sv
 rtl/common/bic_skid.sv
 rtl/policy/bic_policy_pkg.sv
-rtl/policy/bic_policy_min.sv
 rtl/policy/bic_policy_cand.sv
 rtl/policy/bic_policy_scan.sv
 rtl/policy/bic_policy.sv

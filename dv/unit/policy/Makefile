@@ -1,7 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD := $(ROOT)/build/unit_policy
-RTL := $(ROOT)/rtl/pkg/bic_pkg.sv $(ROOT)/rtl/common/bic_fifo.sv \
-	$(ROOT)/rtl/policy/bic_policy_pkg.sv $(ROOT)/rtl/policy/bic_policy_min.sv \
+RTL := $(ROOT)/rtl/pkg/bic_pkg.sv \
+	$(ROOT)/rtl/policy/bic_policy_pkg.sv \
 	$(ROOT)/rtl/policy/bic_policy_cand.sv $(ROOT)/rtl/policy/bic_policy_scan.sv \
 	$(ROOT)/rtl/policy/bic_policy.sv
 TB := $(ROOT)/dv/unit/policy/tb_policy.sv

@@ -4,17 +4,11 @@ module tb_policy;
   import bic_pkg::*;
 
   localparam int SLOTS_MODEL = 256;
-  localparam int CROSS_ROOM = 16;
   localparam int OFFERS_OUT = 8;
   localparam int SETTLE = 8;
   localparam int GATE_SETTLE = 40;
   localparam int META_BASE = 'h240;
   localparam int WATCHDOG = 200000;
-
-  typedef struct {
-    int slot;
-    int id;
-  } cross_entry_t;
 
   typedef struct {
     longint due;
@@ -125,13 +119,7 @@ module tb_policy;
   endtask
 
   // reference model of the candidate rules
-  bit m_valid[SLOTS_MODEL];
-  int m_page[SLOTS_MODEL];
-  int m_count[SLOTS_MODEL];
-  bit m_queued[SLOTS_MODEL];
-  int m_id[SLOTS_MODEL];
-  cross_entry_t m_cross[$];
-  int m_next_id;
+  int m_cand[$];
   int m_offered[$];
   bit m_in_flight[int];
   int m_thresh;
@@ -144,73 +132,28 @@ module tb_policy;
   endfunction
 
   function automatic void m_clear();
-    for (int s = 0; s < SLOTS_MODEL; s++) begin
-      m_valid[s]  = 0;
-      m_queued[s] = 0;
-    end
-    m_cross.delete();
+    m_cand.delete();
     m_offered.delete();
     m_in_flight.delete();
   endfunction
 
-  function automatic bit m_live(cross_entry_t entry);
-    return m_valid[entry.slot] && m_queued[entry.slot] && m_id[entry.slot] == entry.id;
-  endfunction
-
   function automatic void m_settle();
-    forever begin
-      while (m_cross.size() > 0 && !m_live(m_cross[0])) void'(m_cross.pop_front());
-      if (m_cross.size() > 0 && m_gate() && m_in_flight.num() < OFFERS_OUT) begin
-        int slot;
-        slot = m_cross[0].slot;
-        m_offered.push_back(m_page[slot]);
-        m_in_flight[m_page[slot]] = 1;
-        m_valid[slot] = 0;
-        m_queued[slot] = 0;
-        void'(m_cross.pop_front());
-      end else begin
-        break;
-      end
+    while (m_cand.size() > 0 && m_gate() && m_in_flight.num() < OFFERS_OUT) begin
+      m_offered.push_back(m_cand[0]);
+      m_in_flight[m_cand[0]] = 1;
+      void'(m_cand.pop_front());
     end
   endfunction
 
-  function automatic void m_cross_push(int slot);
-    if (m_cross.size() < CROSS_ROOM) begin
-      m_id[slot] = m_next_id++;
-      m_queued[slot] = 1;
-      m_cross.push_back('{slot, m_id[slot]});
-    end
-  endfunction
-
+  // a crossing is kept unless its page is a candidate or with the engine, or the table is full
   function automatic void m_hint(int page, int count);
-    int slot;
-    if (m_in_flight.exists(page)) begin
+    if (count < m_thresh || m_in_flight.exists(page) || m_cand.size() == SLOTS_MODEL) begin
       return;
     end
-    slot = -1;
-    for (int s = 0; s < SLOTS_MODEL; s++) begin
-      if (m_valid[s] && m_page[s] == page) slot = s;
+    foreach (m_cand[i]) begin
+      if (m_cand[i] == page) return;
     end
-    if (slot >= 0) begin
-      m_count[slot] = count;
-      if (count >= m_thresh && !m_queued[slot]) m_cross_push(slot);
-    end else begin
-      // lowest free slot, else the lowest count, lowest slot on a tie
-      for (int s = SLOTS_MODEL - 1; s >= 0; s--) begin
-        if (!m_valid[s]) slot = s;
-      end
-      if (slot < 0) begin
-        slot = 0;
-        for (int s = 1; s < SLOTS_MODEL; s++) begin
-          if (m_count[s] < m_count[slot]) slot = s;
-        end
-      end
-      m_valid[slot]  = 1;
-      m_page[slot]   = page;
-      m_count[slot]  = count;
-      m_queued[slot] = 0;
-      if (count >= m_thresh) m_cross_push(slot);
-    end
+    m_cand.push_back(page);
     m_settle();
   endfunction
 
@@ -383,20 +326,24 @@ module tb_policy;
 
   function automatic int compare_table(input string where);
     int errors;
+    int fill;
+    int head;
     errors = 0;
-    for (int s = 0; s < SLOTS_MODEL; s++) begin
-      bit valid;
-      valid = dut.u_cand.valid_r[s];
-      if (valid != m_valid[s] ||
-          (valid && (int'(dut.u_cand.page_r[s]) != m_page[s] ||
-                     int'(dut.u_cand.count_r[s]) != m_count[s] ||
-                     dut.u_cand.queued_r[s] != m_queued[s]))) begin
-        if (errors < 5) begin
-          $display("ERROR %s slot %0d design %0b/%0d/%0d/%0b model %0b/%0d/%0d/%0b", where, s,
-                   valid, dut.u_cand.page_r[s], dut.u_cand.count_r[s], dut.u_cand.queued_r[s],
-                   m_valid[s], m_page[s], m_count[s], m_queued[s]);
+    fill   = int'(dut.u_cand.fill_r);
+    head   = int'(dut.u_cand.head_r);
+    if (fill != m_cand.size()) begin
+      $display("ERROR %s %0d candidates, model %0d", where, fill, m_cand.size());
+      errors++;
+    end else begin
+      foreach (m_cand[i]) begin
+        int slot;
+        slot = (head + i) % SLOTS_MODEL;
+        if (!dut.u_cand.valid_r[slot] || int'(dut.u_cand.page_r[slot]) != m_cand[i]) begin
+          $display("ERROR %s candidate %0d slot %0d design %0b/%0d model %0d", where, i, slot,
+                   dut.u_cand.valid_r[slot], dut.u_cand.page_r[slot], m_cand[i]);
+          errors++;
+          break;
         end
-        errors++;
       end
     end
     if (seen_offers.size() != m_offered.size()) begin
@@ -479,29 +426,41 @@ module tb_policy;
   endtask
 
   // tests of the candidate table
-  task automatic test_insert_update();
+  task automatic test_insert_dedupe();
     int errors;
     errors = 0;
     clear_all();
+    cfg.promote_thresh = 6'd30;
+    m_thresh = 30;
     set_gate(0);
     for (int i = 0; i < 300; i++) begin
       exact_hint(100 + $urandom_range(120), 1 + $urandom_range(61), errors);
     end
-    result("insert_update", errors);
+    exact_gate(1, errors);
+    while (m_in_flight.num() > 0) exact_done(pick_in_flight(), errors);
+    result("insert_dedupe", errors);
   endtask
 
-  task automatic test_replace_min();
+  // crossings past a full table are dropped, and kept again once offers make room
+  task automatic test_full_table();
     int errors;
     errors = 0;
     clear_all();
+    cfg.promote_thresh = 6'd2;
+    m_thresh = 2;
     set_gate(0);
-    for (int i = 0; i < SLOTS_MODEL; i++) begin
+    for (int i = 0; i < SLOTS_MODEL + 20; i++) begin
       exact_hint(5000 + i, 2 + (i * 37) % 50, errors);
     end
-    for (int i = 0; i < 400; i++) begin
-      exact_hint(6000 + $urandom_range(700), 1 + $urandom_range(62), errors);
+    exact_hint(5003, 40, errors);
+    exact_gate(1, errors);
+    exact_gate(0, errors);
+    for (int i = 0; i < 12; i++) begin
+      exact_hint(5000 + SLOTS_MODEL + i, 9, errors);
     end
-    result("replace_min", errors);
+    exact_gate(1, errors);
+    while (m_in_flight.num() > 0) exact_done(pick_in_flight(), errors);
+    result("full_table", errors);
   endtask
 
   task automatic test_crossing_order();
@@ -529,53 +488,111 @@ module tb_policy;
     result("crossing_order", errors);
   endtask
 
-  task automatic test_cross_full();
+  // more crossings while closed than any queue before the table held
+  task automatic test_many_crossings();
     int errors;
     errors = 0;
     clear_all();
     cfg.promote_thresh = 6'd20;
     m_thresh = 20;
     set_gate(0);
-    // 20 crossings fill the queue, the last four wait for their next hint
-    for (int i = 0; i < 20; i++) begin
-      exact_hint(400 + i, 20 + i, errors);
+    for (int i = 0; i < 40; i++) begin
+      exact_hint(400 + 2 * i, 20 + (i % 30), errors);
     end
     exact_gate(1, errors);
     while (m_in_flight.num() > 0) exact_done(pick_in_flight(), errors);
-    for (int i = 16; i < 20; i++) begin
-      exact_hint(400 + i, 25, errors);
-    end
-    while (m_in_flight.num() > 0) exact_done(pick_in_flight(), errors);
-    result("cross_full_requeue", errors);
+    result("many_crossings", errors);
   endtask
 
-  task automatic test_stale();
+  // a hint for a page with the engine is dropped, and kept again after its done
+  task automatic test_engine_pages();
     int errors;
     errors = 0;
     clear_all();
     cfg.promote_thresh = 6'd5;
     m_thresh = 5;
-    set_gate(0);
-    // fill with count 1, cross ten pages, then replace everything with higher counts so
-    // the ten queued entries go stale behind six live ones
-    for (int i = 0; i < SLOTS_MODEL; i++) begin
-      exact_hint(1000 + i, 1, errors);
-    end
-    for (int i = 0; i < 10; i++) begin
-      exact_hint(1000 + i * 20, 5, errors);
-    end
-    for (int i = 0; i < SLOTS_MODEL + 4; i++) begin
-      exact_hint(3000 + i, 7, errors);
-    end
-    exact_gate(1, errors);
-    while (m_in_flight.num() > 0) exact_done(pick_in_flight(), errors);
-    // a hint for a page with the engine is dropped, and inserted again after its done
+    set_gate(1);
     exact_hint(5000, 30, errors);
     exact_hint(5000, 31, errors);
     exact_gate(0, errors);
+    exact_hint(5000, 32, errors);
     exact_done(5000, errors);
     exact_hint(5000, 31, errors);
-    result("stale_entries", errors);
+    exact_hint(5000, 40, errors);
+    exact_gate(1, errors);
+    exact_done(5000, errors);
+    result("engine_pages", errors);
+  endtask
+
+  // hints on every cycle: 40 crossings back to back with the gate open, then 300 with it
+  // closed, of which the first 256 are kept
+  task automatic test_hint_burst();
+    int errors;
+    int expected[$];
+    errors = 0;
+    clear_all();
+    cfg.promote_thresh = 6'd4;
+    set_gate(1);
+    promo_ready_pct = 100;
+    auto_done = 1;
+    done_delay_max = 30;
+    for (int round = 1; round <= 4; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        hot_valid = 1'b1;
+        hot_page  = PAGE_W'(700 + 2 * i);
+        hot_count = HOT_W'(round);
+        hot_tier  = TIER_COLD;
+        step();
+      end
+    end
+    for (int i = 0; i < 40; i++) expected.push_back(700 + 2 * i);
+    hot_valid = 1'b0;
+    for (int i = 0; i < 2000 && seen_offers.size() < expected.size(); i++) step();
+    step(100);
+    set_gate(0);
+    for (int i = 0; i < 300; i++) begin
+      hot_valid = 1'b1;
+      hot_page  = PAGE_W'(9000 + i);
+      hot_count = HOT_W'(4 + i % 60);
+      hot_tier  = TIER_COLD;
+      step();
+      if (i < SLOTS_MODEL) expected.push_back(9000 + i);
+    end
+    for (int i = 0; i < 64; i++) begin
+      hot_valid = 1'b1;
+      hot_page  = PAGE_W'(9000 + i);
+      hot_count = HOT_W'(63);
+      step();
+    end
+    hot_valid = 1'b0;
+    step(SETTLE);
+    if (int'(dut.u_cand.fill_r) != SLOTS_MODEL) begin
+      $display("ERROR hint burst %0d candidates while closed, expected %0d", dut.u_cand.fill_r,
+               SLOTS_MODEL);
+      errors++;
+    end
+    set_gate(1);
+    for (int i = 0; i < 20000 && seen_offers.size() < expected.size(); i++) step();
+    step(200);
+    if (seen_offers.size() != expected.size()) begin
+      $display("ERROR hint burst %0d offers, expected %0d", seen_offers.size(), expected.size());
+      errors++;
+    end
+    foreach (expected[i]) begin
+      if (i < seen_offers.size() && seen_offers[i] != expected[i]) begin
+        $display("ERROR hint burst offer %0d page %0d, expected %0d", i, seen_offers[i],
+                 expected[i]);
+        errors++;
+        break;
+      end
+    end
+    if (done_queue.size() != 0 || promo_valid || !idle || dut.u_cand.fill_r != 0) begin
+      $display("ERROR hint burst did not drain");
+      errors++;
+    end
+    auto_done  = 0;
+    done_valid = 1'b0;
+    result("hint_burst_order", errors);
   endtask
 
   task automatic test_gate();
@@ -639,11 +656,10 @@ module tb_policy;
     result("exact_random", errors);
   endtask
 
-  // hints every cycle, engine with random timing, checked against the reported counts
+  // hints on most cycles, engine with random timing, checked against the crossings reported
   task automatic test_burst();
     int errors;
-    int reported[int] [$];
-    bit crossed [int];
+    bit crossed[int];
     errors = 0;
     clear_all();
     cfg.promote_thresh = 6'd45;
@@ -660,10 +676,7 @@ module tb_policy;
       hot_page = PAGE_W'(page);
       hot_count = HOT_W'(count);
       hot_tier = ($urandom_range(9) == 0) ? TIER_HOT : TIER_COLD;
-      if (hot_valid && hot_tier == TIER_COLD) begin
-        reported[page].push_back(count);
-        if (count >= 45) crossed[page] = 1;
-      end
+      if (hot_valid && hot_tier == TIER_COLD && count >= 45) crossed[page] = 1;
       if (i % 500 == 250) frame_free = 40;
       if (i % 500 == 400) frame_free = 1000;
       step();
@@ -682,29 +695,21 @@ module tb_policy;
         errors++;
       end
     end
-    for (int s = 0; s < SLOTS_MODEL; s++) begin
-      if (dut.u_cand.valid_r[s]) begin
-        int page;
-        bit found;
-        page  = int'(dut.u_cand.page_r[s]);
-        found = 0;
-        if (reported.exists(page)) begin
-          foreach (reported[page][j]) begin
-            if (reported[page][j] == int'(dut.u_cand.count_r[s])) found = 1;
-          end
-        end
-        if (!found) begin
-          $display("ERROR burst slot %0d page %0d count %0d never reported", s, page,
-                   dut.u_cand.count_r[s]);
-          errors++;
-        end
-        for (int t = s + 1; t < SLOTS_MODEL; t++) begin
-          if (dut.u_cand.valid_r[t] && dut.u_cand.page_r[t] == dut.u_cand.page_r[s]) begin
-            $display("ERROR burst page %0d in slots %0d and %0d", page, s, t);
-            errors++;
-          end
-        end
+    // every page that crossed was offered at least once, and the table has drained
+    foreach (crossed[page]) begin
+      bit found;
+      found = 0;
+      foreach (seen_offers[i]) begin
+        if (seen_offers[i] == page) found = 1;
       end
+      if (!found) begin
+        $display("ERROR burst page %0d crossed and was never offered", page);
+        errors++;
+      end
+    end
+    if (dut.u_cand.fill_r != 0) begin
+      $display("ERROR burst %0d candidates left", dut.u_cand.fill_r);
+      errors++;
     end
     if (seen_offers.size() < 20) begin
       $display("ERROR burst only %0d offers", seen_offers.size());
@@ -1198,7 +1203,7 @@ module tb_policy;
       end
       auto_done = 0;
       done_valid = 1'b0;
-      // a hint in the first cycle after reset finds the queue not yet ready and is dropped
+      // a hint in the first cycle after reset is taken
       rst_n = 1'b1;
       m_clear();
       seen_offers.delete();
@@ -1208,6 +1213,7 @@ module tb_policy;
       m_thresh = 30;
       promo_ready_pct = 100;
       hint(41000, 35);
+      m_hint(41000, 35);
       step(SETTLE);
       errors += compare_table("first cycle after reset");
       if (!idle) begin
@@ -1254,18 +1260,18 @@ module tb_policy;
     done_delay_max = 10;
     scan_collect = 0;
     scan_err_pct = 0;
-    m_next_id = 0;
     do_reset(4);
     step(4);
 
-    test_insert_update();
-    test_replace_min();
+    test_insert_dedupe();
+    test_full_table();
     test_crossing_order();
-    test_cross_full();
-    test_stale();
+    test_many_crossings();
+    test_engine_pages();
     test_gate();
     test_exact_random();
     test_burst();
+    test_hint_burst();
     base_config();
     test_scan_decode();
     test_scan_watermarks();
