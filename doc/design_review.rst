@@ -155,8 +155,9 @@ Budgets
    * - B4
      - Finding the lowest of 256 counts in one cycle takes about 5 ns.
      - timing
-     - A candidate table in flops with a hint queue and a pipelined minimum tree.
-     - policy unit: ``replace_min``, ``exact_random``, ``offer_hidden_while_closed``;
+     - No search. The candidate table holds only pages that crossed the threshold, in
+       crossing order, so it never replaces an entry (see P21).
+     - policy unit: ``full_table``, ``exact_random``, ``offer_hidden_while_closed``;
        top: ``policy_promote``
    * - B5
      - Every access dirties the hotness field, so uniform traffic beyond the cache drops
@@ -471,3 +472,60 @@ Ports and structure
        ``hot_directed``, ``hot_random``, ``cold_hot_same_id``, ``cold_latency``,
        ``cold_random``, ``cold_reset``, ``reset_mid_traffic`` and ``full_tags`` with the
        new assertion
+   * - P21
+     - Ten cold pages are read four times each in a burst of single-beat reads at
+       ``THRESH.PROMOTE`` 4. The hint queue of the candidate table held four hints and the
+       table took one every two cycles, so the fourth hints of five pages were dropped and
+       only 8 of the 10 pages were promoted. Separately, 24 pages crossed the threshold
+       while ``FRAME_LOW_WM`` held promotions back, and the 16-entry crossing queue kept 16
+       of them. The other 8 stayed in the table above the threshold and were never offered.
+     - lost candidates
+     - The table holds only pages that crossed the threshold, up to 256, as a queue in
+       crossing order. It takes one hint per cycle with no queue in front, compares each
+       crossing with the table, the page being written and the pages held by the engine,
+       and never replaces an entry. A crossing is ignored only when its page is waiting or
+       under its policy promotion, or when 256 pages are waiting.
+     - top: ``policy_hint_burst``, ``policy_hint_burst_epoch``, ``policy_cross_many``;
+       policy unit: ``hint_burst_order``, ``many_crossings``, ``burst_dedupe``
+   * - P22
+     - Eight pages of one metadata set keep its ways pinned by zero-page fills, and the
+       set is reserved for a refused page. A write-back error puts the block in the fatal
+       state, where the reserved page's request is answered with SLVERR without its entry
+       being found. The reservation stayed until INIT, and the cache's wait assertion fired
+       after the next unpin of the set.
+     - false assertion, set held
+     - In the fatal state the reservation ends when a request to its page is answered.
+     - top: ``meta_reserve_fatal``; metadata cache unit: ``reserve_fatal``
+   * - P23
+     - Three metadata sets under fills, promotions and demotions, with metadata reads
+       answered within 256 cycles and write-backs in up to 3,000. The reserved page waited
+       behind misses of other sets that took every miss register and write-back slot
+       freed after an unpin, and behind the B of a write-back of its own entry, so the
+       1,024-cycle bound was missed and its assertion fired on legal input.
+     - false assertion, bound missed
+     - While a set is reserved, the last free miss register and write-back slot are kept
+       for the reserved page. The specification states the bound only while metadata reads
+       and write-backs are answered within 256 cycles, and the assertion checks it only
+       then, from counters of those ages at the cache's ports.
+     - top: ``meta_reserve_slow_wb``; metadata cache unit: ``reserve_slow_wb_71``,
+       ``reserve_slow_wb_72``
+   * - P24
+     - The synthesis timing of the block left out every path from ``i_rst_n``, but the
+       reset was also ANDed into same-cycle ready and enable terms of the memory port
+       (W channel and split), the allocator, the metadata cache's hold and the copy unit,
+       each a one-cycle path from a port with the fan-out of the whole block.
+     - untimed path
+     - The reset was taken out of every same-cycle term, where the synchronous clear of the
+       flops already covers it, so ``i_rst_n`` reaches only flop data pins through their
+       clear.
+     - top: ``reset_first_cycle``, ``reset_mid_traffic``, ``reset_mid_demotion``,
+       ``reset_mid_command``; ``make synth``
+   * - P25
+     - Every layout assumed its inputs change no earlier than 50 ps after the reference
+       edge and guaranteed only 0 ps at its outputs, so a path across two layouts was
+       credited with up to 18 ps of hold margin that no layout provided.
+     - hold budget
+     - Inputs are given 30 ps, below the 32 ps fastest clock-to-output of the library's
+       flops at BC, and outputs are checked against the edge. The layouts of the README
+       ran with these budgets.
+     - ``make pnr``

@@ -1063,7 +1063,7 @@ Unit tests
        block rules, bank conflicts, reset, input rate per corpus and on a sequence every 5
        or 6 bytes, size against liblz4
    * - policy
-     - candidate table against an exact model, minimum replacement, crossing order,
+     - candidate table against an exact model, one crossing per cycle, a full table, crossing order,
        watermarks of the scanner, line decoding and wrap, offers withheld while each gate
        is closed, a waiting scan read at cap zero, reset
    * - migration copy unit
