@@ -170,7 +170,7 @@ module bic_alloc
   end
 
   // a pool with free items but an empty cache and no never used item waits for its refill
-  assign o_alloc_ready = i_rst_n && !i_init && !flush_r && (refuse || alloc_avail[i_alloc_pool]);
+  assign o_alloc_ready = !i_init && !flush_r && (refuse || alloc_avail[i_alloc_pool]);
   assign alloc_accept  = i_alloc_valid && o_alloc_ready;
 
   always_comb begin
@@ -180,7 +180,7 @@ module bic_alloc
     pool_free[i_free_pool] = i_free_valid && o_free_ready;
   end
 
-  assign o_free_ready = i_rst_n && !i_init && !flush_r && free_ready[i_free_pool];
+  assign o_free_ready = !i_init && !flush_r && free_ready[i_free_pool];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -85,8 +85,7 @@ module bic_mem_split
   logic     [       IDS-1:0]               done_r;
   logic     [       IDS-1:0]               release_mask;
 
-  // nothing is granted in a reset cycle, when the registers still hold their old state
-  assign issue_ok = push_ready && !split_valid_r && i_rst_n;
+  assign issue_ok = push_ready && !split_valid_r;
 
   bic_mem_arb #(
       .N      (N),

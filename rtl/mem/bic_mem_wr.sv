@@ -176,21 +176,20 @@ module bic_mem_wr
   // grant cycle, so W leaves together with AW; the data mux select stays on registered state
   // and the late grant only reaches the valid and count flops
   assign w_src = wq_valid ? SRC_INDEX_W'(wq_head.src) : SRC_INDEX_W'(WR_SRC_HOST);
-  assign w_early = !wq_valid && w_ready && i_rst_n && grant_valid &&
+  assign w_early = !wq_valid && w_ready && grant_valid &&
       (grant_index == SRC_INDEX_W'(WR_SRC_HOST)) && i_wd_valid[WR_SRC_HOST];
 
   always_comb begin
     o_wd_ready = '0;
-    if (wq_valid && w_ready && i_rst_n) begin
+    if (wq_valid && w_ready) begin
       o_wd_ready[wq_head.src] = 1'b1;
     end
-    if (!wq_valid && w_ready && i_rst_n && grant_valid &&
-        (grant_index == SRC_INDEX_W'(WR_SRC_HOST))) begin
+    if (!wq_valid && w_ready && grant_valid && (grant_index == SRC_INDEX_W'(WR_SRC_HOST))) begin
       o_wd_ready[WR_SRC_HOST] = 1'b1;
     end
   end
 
-  assign w_take = wq_valid && w_ready && i_rst_n && i_wd_valid[wq_head.src];
+  assign w_take = wq_valid && w_ready && i_wd_valid[wq_head.src];
   assign wq_pop = w_take && (w_count_r == wq_head.len);
   assign w_in.data = i_wd_data[w_src];
   assign w_in.strb = i_wd_strb[w_src];

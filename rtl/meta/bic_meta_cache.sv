@@ -216,7 +216,7 @@ module bic_meta_cache
 
   // a fill or a flush step needs a bubble in stage 1; the pipeline loads its stage 1
   // register a cycle ahead, so it is told of the bubble in the cycle before
-  assign hold_nxt = i_rst_n && !i_init && (fill_pending_nxt || flush_active || i_flush || clean_bubble);
+  assign hold_nxt = !i_init && (fill_pending_nxt || flush_active || i_flush || clean_bubble);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_init) begin

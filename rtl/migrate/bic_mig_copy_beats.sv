@@ -27,7 +27,7 @@ module bic_mig_copy_beats
   assign o_wd_valid = held_r && (granted_r != '0);
   assign o_wd_data = i_rdata;
   assign send = o_wd_valid && i_wd_ready;
-  assign o_read = i_more && (!held_r || send) && i_rst_n;
+  assign o_read = i_more && (!held_r || send);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -119,7 +119,7 @@ module bic_mig_copy_promo
   assign drop = done && !good;
 
   // start
-  assign o_start_ready = i_rst_n && live_r && !active_r[i_start_slot];
+  assign o_start_ready = live_r && !active_r[i_start_slot];
 
   // region choice, a block always finds one free because it starts on 16 credits
   always_comb begin

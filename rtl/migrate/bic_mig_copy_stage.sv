@@ -60,7 +60,7 @@ module bic_mig_copy_stage
   logic                    finish;
   logic                    beats_idle;
 
-  assign o_cmd_ready = i_rst_n && live_r && !cmd_valid_r;
+  assign o_cmd_ready = live_r && !cmd_valid_r;
   assign accept = i_cmd_valid && o_cmd_ready;
   assign grant = o_req_valid && i_req_ready;
   assign empty = (lines_r == '0);

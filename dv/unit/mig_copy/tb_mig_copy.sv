@@ -198,6 +198,7 @@ module tb_mig_copy;
   int reset_hold;
   bit reset_seen;
   bit first_after_reset;
+  bit reset_sampled;
 
   // promotions and the decoder model
   promo_t pr[MAX_PROMOS];
@@ -662,9 +663,13 @@ module tb_mig_copy;
     wd_ready <= '0;
     wr_rsp_valid <= 1'b0;
 
+    // the ready seen at the first edge that samples reset low still comes from the state
+    // before reset, so it is checked from the next edge on
     if (!rst_n) begin
-      if (start_ready || cmd_ready) report("ready while in reset");
+      if (reset_sampled && (start_ready || cmd_ready)) report("ready while in reset");
+      reset_sampled = 1'b1;
     end else begin
+      reset_sampled = 1'b0;
       if (start_valid && start_ready) begin
         pr[start_queue[0]].started = 1'b1;
         void'(start_queue.pop_front());
