@@ -506,13 +506,69 @@ is taken from ``i_host_cls`` of the slot in the first cycle of a request and hel
 waits, because the memory port requires a waiting request to stay unchanged. Migration
 beats are counted by the memory port.
 
+Reset timing
+------------
+
+The reset reaches the logic only through the synchronous clear of flops. No handshake,
+enable or READY term reads ``i_rst_n``. In the first cycle with ``i_rst_n`` low the flops
+still hold their state, so a handshake inside the block can complete in that cycle, but the
+edge that samples the reset clears every valid bit, count, pointer and token that the
+handshake changed. What it writes elsewhere has no reset and is written again before it is
+read, for example the ID table of the memory port, a row of an allocator pointer cache and
+the command registers of the copy unit. From that edge on, the handshakes of the memory
+port, allocator, metadata cache and copy unit stay idle, because their own registers hold
+READY low or, in the allocator, the VALID registers of its requests are clear. Every output
+of the block comes from registers, so the reset behaviour at the ports does not depend on
+this.
+
+ASAP7 has no flop with a synchronous clear, so synthesis folds the clear into the logic in
+front of each flop, and abc buffers the reset with a fanout of about 10. Before placement
+the reset port drives its net as an ideal input with no wire. ``scripts/synth_timing.tcl``
+gives that net the delay and leaf slew of a reset tree over the whole block at the slow
+corner (``RESET_TREE_DELAY`` and ``RESET_TREE_SLEW`` in ``syn/config.mk``), added to the
+625 ps input delay. No path from the reset port is left out. Each unit layout times its own
+reset port as data with the same input delay and builds its own tree after placement, so
+the distribution of the reset between layouts is covered only by this estimate.
+
+The estimate assumes a tree to every one of the 91,591 flops of the block, on a die of about
+590 um a side (140,121 um2 of cells at 40 % utilization). Its longest branch runs about
+890 um, from a port in the middle of one edge to a far corner. Repeated every 100 um with
+``BUFx12f_ASAP7_75t_R``, a segment takes about 51 ps in the buffer and 26 ps in the wire,
+with the platform's signal wire RC of 32 ohm and 0.17 fF per um. That gives about 690 ps for
+the branch. Three levels of ``BUFx4f_ASAP7_75t_R`` with a fanout of 10 near the flops add
+about 52 ps each. The sum of about 850 ps is rounded up to 900 ps. A buffer of the last
+level, driving ten gates and 30 um of wire, gives about 46 ps of slew, rounded up to 50 ps.
+The buffers that abc already placed on the reset are timed on top of the estimate.
+
+The memory port was synthesized alone (``make synth DESIGN_NAME=bic_mem_port``) flat and
+with ``SYNTH_HIERARCHICAL=1``, and timed at the slow corner before placement. Its worst
+reset path ends at the token count of the bandwidth cap in the flat run and at a done bit
+of the write ID table in the hierarchical run, where the reset port drives 47 pins directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setup slack (ps)
+     - Flat
+     - Hierarchical
+   * - worst path from the reset port
+     - 1,350.1
+     - 1,331.0
+   * - the same, with the reset as an ideal input and no tree estimate
+     - 2,268.4
+     - not run
+   * - worst path of any kind
+     - 1,118.1
+     - 926.8
+
 Size by unit
 ------------
 
 The table gives the ASAP7 cells, flops and RAM macros of each unit of ``bic_top``, with
 everything below it, and the worst setup slack at the unit's flops, macros and outputs. It
 is printed by ``make synth SYNTH_HIERARCHICAL=1`` after synthesis, at the slow corner
-before placement, with the reset paths left out. A cell is counted in the unit whose
+before placement. The figures below come from a run that left the reset paths out, and the
+whole block has not been timed with the reset tree estimate. A cell is counted in the unit whose
 instance name it carries, below ``bic_top`` or below ``bic_tier``. The combinational cells
 of the host port, decompressor, compressor and copy unit wrappers are flattened into
 ``bic_top`` and lose their names, so the top-level row holds them along with the glue of

@@ -55,14 +55,38 @@ if {[llength $io_paths] > 0} {
   puts "no combinational path from an input to an output"
 }
 
-# reset has no buffer tree before placement, so its paths are left out of this report only
-set_false_path -from [get_ports i_rst_n]
+# reset paths carry the estimated delay and leaf slew of the block's reset tree on the
+# port's own net, which has no wire and an ideal driver before placement
+foreach figure {RESET_TREE_DELAY RESET_TREE_SLEW} {
+  if {![info exists ::env($figure)] || ![string is double -strict $::env($figure)]} {
+    puts "SYNTH TIMING FAIL: $figure is not set to a number of picoseconds"
+    exit 1
+  }
+}
+set reset_loads [get_pins -of_objects [get_nets i_rst_n] -filter "direction==input"]
+if {[llength $reset_loads] == 0} {
+  puts "SYNTH TIMING FAIL: the reset port drives no pin"
+  exit 1
+}
+set_assigned_delay -net -max -scene $::env(CORNER) -from [get_ports i_rst_n] -to $reset_loads \
+  $::env(RESET_TREE_DELAY)
+set_assigned_transition -max -scene $::env(CORNER) $::env(RESET_TREE_SLEW) $reset_loads
 
 puts "worst setup paths before placement"
 report_checks -path_delay max -group_path_count 30 -fields {slew capacitance fanout} -digits 1
 report_checks -path_delay max -group_path_count 100 -sort_by_slack -format end -digits 1
 report_worst_slack -max -digits 1
 report_tns -max -digits 1
+
+set reset_paths [find_timing_paths -from [get_ports i_rst_n] -path_delay max]
+if {[llength $reset_paths] == 0} {
+  puts "SYNTH TIMING FAIL: no timed path starts at the reset port"
+  exit 1
+}
+puts "worst setup path from reset (tree estimate $::env(RESET_TREE_DELAY) ps,\
+  leaf slew $::env(RESET_TREE_SLEW) ps)"
+report_checks -from [get_ports i_rst_n] -path_delay max -fields {slew capacitance fanout} \
+  -digits 1
 
 # worst setup slack at the flops, macros and outputs of each unit
 set worst [dict create]

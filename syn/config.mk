@@ -33,6 +33,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Before placement the reset port drives its loads as an ideal input, so the synthesis
+# timing report gives its net the delay and leaf slew (ps, slow corner) of a buffer tree
+# from the port to every flop of the whole block.
+export RESET_TREE_DELAY = 900
+export RESET_TREE_SLEW = 50
+
 # floorplan and placement
 # Each row of the unit table sets its own utilization. The density is the platform's.
 # The macro halo of 2 um lets the small RAMs sit close, and the fake macros have no GDS.

@@ -9,8 +9,10 @@ says which. The block is written in SystemVerilog for one clock at 320 MHz in AS
 The `ID` register reads 0x42494310 (part "BIC", version 1.0). Every feature below works in
 `bic_top` and is tested at the top level, and no hang or data corruption is known. The
 release is not signed off, because 22 of the 34 layout rows have not passed `make pnr`
-(see Known issues). The whole block meets 320 MHz in synthesis, and its netlist passes the
-gate-level test.
+(see Known issues). In synthesis the whole block meets 320 MHz on every path that does not
+start at the reset port, and its netlist passes the gate-level test. `make synth` times the
+reset paths too, with an estimated reset tree, but that has been run on the memory port
+alone and not on the whole block.
 
 ```
           host AXI4 (512 b)                                     APB4        irq
@@ -149,7 +151,8 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
-| setup slack at 320 MHz, slow corner, before placement | at least 0 | +500.8 ps, 812,947 cells, 140,121 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| setup slack at 320 MHz, slow corner, before placement, reset paths left out | at least 0 | +500.8 ps, 812,947 cells, 140,121 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| setup slack of the reset paths at 320 MHz, slow corner, before placement, with the estimated reset tree | at least 0 | memory port synthesized alone: +1,350.1 ps flat and +1,331.0 ps with `SYNTH_HIERARCHICAL=1`; whole block not run | `make synth DESIGN_NAME=bic_mem_port` |
 | layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 12 of 34 rows pass, 22 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, 152 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles (the same count as the RTL), flops from a random start, Icarus Verilog 13, compiled in 33 minutes and run in 6 on a loaded machine | `make gl` |
@@ -168,9 +171,16 @@ decompressor rate counts the 960 bytes of lines 2 to 16 of a block over the cycl
 first line to its last, and the rate per block every cycle from the last input beat of a
 block to its last output line.
 
-The synthesis (`make synth SYNTH_HIERARCHICAL=1`, stock OpenROAD flow for ASAP7 with the
-slang frontend, `syn/config.mk` and `syn/constraint.sdc`, slow corner before placement,
-data pins only) of the whole block took 64 minutes, and its timing report 3 more. Its
+`make synth` times every path at the slow corner before placement. The reset port
+drives its loads as an ideal input until placement builds its buffer tree, so its net is
+given the delay and leaf slew of an estimated tree over the whole block, 900 ps and 50 ps
+(`RESET_TREE_DELAY` and `RESET_TREE_SLEW` in `syn/config.mk`), on top of its 625 ps input
+delay. The timing script fails when either figure is missing or no timed path starts at the
+reset port. The microarchitecture gives the estimate.
+
+The synthesis of the whole block given here (`make synth SYNTH_HIERARCHICAL=1`, stock
+OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk` and `syn/constraint.sdc`)
+was timed with the reset paths left out. It took 64 minutes, and its timing report 3 more. Its
 worst path, +500.8 ps, runs from the host read address through the read engine's buffer
 allocator and the pipeline's load stage to the host pipeline's slot members. The
 decompressor's worst path has +633.9 ps, and the table Size by unit in the
