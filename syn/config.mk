@@ -51,6 +51,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # from a layout repaired to zero. With 15 ps the host fetch of the decompressor reached the
 # flow's hold buffer limit at 12.9 ps of slack at the write-data inputs of its macros.
 export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(BIC_ROOT)/syn/pre_cts.tcl
 
 # A few overflows left by global routing are passed on to the detailed router, whose
 # DRC count decides the layout.
