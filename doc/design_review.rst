@@ -517,9 +517,10 @@ Ports and structure
      - untimed path
      - The reset was taken out of every same-cycle term, where the synchronous clear of the
        flops already covers it, so ``i_rst_n`` reaches only flop data pins through their
-       clear.
+       clear. ``make synth`` times the reset paths with the delay and slew of an estimated
+       reset tree over the whole block instead of leaving them out.
      - top: ``reset_first_cycle``, ``reset_mid_traffic``, ``reset_mid_demotion``,
-       ``reset_mid_command``; ``make synth``
+       ``reset_mid_command``, ``cold_reset``; copy unit: ``reset_mid``; ``make synth``
    * - P25
      - Every layout assumed its inputs change no earlier than 50 ps after the reference
        edge and guaranteed only 0 ps at its outputs, so a path across two layouts was
