@@ -14,6 +14,13 @@ table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled_units.txt
 work=$root/build/mutants
 
+# Each top-level run gets 1,200 s of wall clock instead of the 240 s of dv/Makefile. The tests
+# of the rows simulate at 9,000 to 10,600 cycles per second alone on a loaded machine (the
+# slowest, demote_cap_rate, runs 115,324 cycles in 11 s), so a run that goes on to the
+# testbench's 4,000,000-cycle limit takes up to about 450 s, and four copies beside coverage
+# on 8 cores can be more than twice as slow.
+test_timeout=1200
+
 # fixed operator list, old@new; the first one found on the drawn line is applied
 operators=(
   ' == @ != '
@@ -136,8 +143,24 @@ run_test() {
   local copy=$1 test=$2 log=$3
   case $test in
     unit:*) make -C "$copy/dv/unit/${test#unit:}" test >>"$log" 2>&1 ;;
-    top:*) make -C "$copy/dv" run TEST="${test#top:}" SEED=1 >>"$log" 2>&1 ;;
+    top:*) make -C "$copy/dv" run TEST="${test#top:}" SEED=1 TEST_TIMEOUT="$test_timeout" >>"$log" 2>&1 ;;
   esac
+}
+
+# A failed top-level run is a kill only when the testbench decided it, by a check, its cycle
+# watchdog or an assertion. A run stopped by the wall-clock limit, or one that ended without a
+# RESULT line, decided nothing.
+failed_status() {
+  local copy=$1 test=$2 sim_log
+  [[ $test == top:* ]] || { echo killed; return; }
+  sim_log=$copy/build/dv/logs/${test#top:}.1.log
+  if grep -q '^exit status 124$' "$sim_log" 2>/dev/null; then
+    echo "timed out"
+  elif grep -qE '^RESULT FAIL |%Error: .*Assertion failed in ' "$sim_log" 2>/dev/null; then
+    echo killed
+  else
+    echo "timed out"
+  fi
 }
 
 one() {
@@ -155,7 +178,7 @@ one() {
   elif run_test "$copy" "$test" "$copy/run.log"; then
     status=survived
   else
-    status=killed
+    status=$(failed_status "$copy" "$test")
   fi
   printf '%s\t%s\t%s\n' "$id" "$test" "$status" >"$work/$id.result"
   printf '%s\t%s\t%s\n' "$id" "$test" "$status"
@@ -173,21 +196,29 @@ run() {
   [[ -n $ids ]] || { echo "mutants: no rows to run"; return 1; }
   printf '%s\n' $ids | xargs -P "${MUTANT_JOBS:-4}" -I{} "$0" one {}
   # waived rows have a reason, and known survivors are listed as known issues
-  local survivors=0 listed=0 id result
+  local survivors=0 listed=0 killed=0 survived=0 timed_out=0 waived=0 id result
   for id in $ids; do
     result=$(cut -f3 "$work/$id.result" 2>/dev/null || echo "no result")
+    case $result in
+      killed) killed=$((killed + 1)) ;;
+      survived) survived=$((survived + 1)) ;;
+      "timed out") timed_out=$((timed_out + 1)) ;;
+    esac
     [[ $result == killed ]] && continue
     if grep -q "^$id[[:space:]]" "$root/dv/mutants/waived.txt" 2>/dev/null; then
       echo "mutant $id $result, waived"
-    elif [[ $result == survived ]] && grep -q "^$id[[:space:]]" "$root/dv/mutants/survivors.txt" 2>/dev/null; then
-      echo "mutant $id survived, a listed known issue"
+      waived=$((waived + 1))
+    elif [[ $result == survived || $result == "timed out" ]] &&
+      grep -q "^$id[[:space:]]" "$root/dv/mutants/survivors.txt" 2>/dev/null; then
+      echo "mutant $id $result, a listed known issue"
       listed=$((listed + 1))
     else
       echo "mutant $id $result"
       survivors=$((survivors + 1))
     fi
   done
-  echo "mutants: $(wc -w <<<"$ids") run, $listed known survivors, $survivors unexpected"
+  echo "mutants: $(wc -w <<<"$ids") run, $killed killed, $survived survived, $timed_out timed out" \
+    "(limit ${test_timeout} s), $waived waived, $listed known survivors, $survivors unexpected"
   ((survivors == 0))
 }
 

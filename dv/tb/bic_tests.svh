@@ -1396,7 +1396,7 @@ class bic_test;
     read_stat(STAT_REJECTED, rejected);
     if (rejected != count) tb_error($sformatf("rejection counter %0d, expected %0d", rejected, count));
 
-    // saturation: the count stops at 0xFFFF with OVERFLOW set, and the records keep moving
+    // exactly 65,535 errors, then past the top of the count
     for (int i = 0; count < 32'h1_0010 && !stop_requested; i++) begin
       host_txn txn;
       while (host.pending >= 96 && !stop_requested) @(posedge env.host_vif.clk);
@@ -1404,6 +1404,15 @@ class bic_test;
       else txn = make_write(line_addr(2, 0), 0, BURST_FIXED, i % 256);
       host.submit(txn);
       count++;
+      if (count == 32'hffff) begin
+        bit [31:0] value;
+        env.wait_host_idle();
+        env.wait_cycles(20);
+        apb.read(REG_ERR_COUNT, value);
+        if (value != 32'h0000_ffff) tb_error($sformatf("after 65,535 errors: ERR_COUNT %h, expected 0000ffff", value));
+        read_stat(STAT_REJECTED, rejected);
+        if (rejected != count) tb_error($sformatf("rejection counter %0d, expected %0d", rejected, count));
+      end
     end
     env.wait_host_idle();
     env.wait_cycles(20);
