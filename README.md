@@ -156,10 +156,10 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
 | elaboration of the four file lists in Yosys: latches, combinational loops, undriven and multiply driven nets, paths from an input to an output of `bic_top` | none | none on the four builds, and no path from an input to an output | `make elab` |
 | Murphi models of the page protocol, checking ownership, data, order and deadlock | pass, each within 5 minutes | messages: pass, 2,100,987 states in 106 s; pipeline: pass, 3,818,786 states in 69 s; each of the four variants with one review fix switched off gives a counterexample | `make model` |
-| planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 35 rows (17 in control logic, 18 in data): 34 killed, 1 waived (M36) | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 96.5% (94.1% to 100% per folder) | `make coverage` |
+| planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 35 rows (17 in control logic, 18 in data): 34 killed, none timed out, 1 survived and waived (M36) | `make mutants` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 96.6% (94.1% to 100% per folder, see Coverage by folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 97.5% (95.1% to 100% per folder) | `make coverage` |
-| cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 94 of 94 bins; 13 reported points with 38 of 42 bins | `make coverage` |
+| cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 95 of 95 bins; 13 reported points with 38 of 42 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9, and the same properties in Verilator | pass | 4 of 4 tasks pass (the allocator proof took 939 s of its 1,800 s limit on a loaded machine), 6 of 6 Verilator runs pass | `make formal` |
 | `.ci/run` on a clean clone, 8 cores, empty HOME | aim of 30 minutes | 27 minutes 0 seconds on an idle machine (545 passed, 1 failed, the listed `perf_hot_large`). That run failed `make mutants` because the line of M21 had moved, and M21 was then moved and run alone (killed by an assertion, 171 s) | `.ci/run` |
 
@@ -246,7 +246,30 @@ and reads, and reads of all four blocks of a text page packed by liblz4. Both pa
 the netlist of this tree.
 
 The planted faults were run with `make mutants` on this tree. Rows leave the table only
-when their line is gone, and rows whose line moved follow it.
+when their line is gone, and rows whose line moved follow it. A row is killed only when its
+test fails a check, the cycle watchdog or an assertion. A top-level run stopped by the
+wall-clock limit that `scripts/mutants.sh` sets, or one whose log has no `RESULT` line, is
+counted as timed out with the survivors and fails the target. The last run used
+`MUTANT_JOBS=2` beside `make coverage`, and its longest test run took 163 s (M18,
+800,974 cycles).
+
+### Coverage by folder
+
+The figures below come from one `make coverage` run on this tree with `COV_JOBS=3`.
+
+| folder | line | branch |
+|---|---|---|
+| rtl/alloc | 98.4% (120/122) | 96.2% (227/236) |
+| rtl/common | 100% (116/116) | 100% (358/358) |
+| rtl/csr | 96.1% (122/127) | 95.5% (107/112) |
+| rtl/host | 98.8% (326/330) | 98.1% (457/466) |
+| rtl/lz4dec | 94.9% (131/138) | 98.3% (169/172) |
+| rtl/lz4enc | 99.3% (151/152) | 99.5% (207/208) |
+| rtl/mem | 100% (37/37) | 99.1% (105/106) |
+| rtl/meta | 96.0% (121/126) | 99.3% (143/144) |
+| rtl/migrate | 94.1% (681/724) | 95.1% (706/742) |
+| rtl/policy | 100% (89/89) | 100% (84/84) |
+| total | 96.6% (1,894/1,961) | 97.5% (2,563/2,628) |
 
 ## Known issues
 
