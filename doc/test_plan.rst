@@ -18,7 +18,11 @@ acceptance. A per-ID checker keeps the response order and checks that R bursts a
 interleaved. The DRAM model answers after 26 cycles, completes different IDs in any order,
 may interleave R beats of different IDs, applies a write only at its B, injects RRESP and
 BRESP errors on chosen ranges, and fails any burst that crosses 4 KB or reuses an
-outstanding ID. After each test the block is quiesced and flushed, and the model checks
+outstanding ID. A test can also answer only the first writes into a range with BRESP
+SLVERR, and can draw the answer time of every transfer from a range chosen by direction
+and address. Reads of a range so marked are sent ahead of other ready reads, and the
+longest answer time of each range is kept, so a test can check that its memory kept the
+times it was given. After each test the block is quiesced and flushed, and the model checks
 the DRAM image: metadata entries, frame contents and the ownership of every frame and
 extent by exactly one page or one free list.
 A second walk in the testbench repeats the ownership check from the registers and the DRAM
@@ -814,6 +818,26 @@ Every test reads every line back against the model and ends with the ownership c
      - preloaded cold pages under a promotion threshold of 0 (one read promotes) and of 63
        (62 reads do not, the 63rd does, 70 do), pages never read stay cold; the model's
        image check after every FLUSH
+     - 
+   * - ``policy_hint_burst``
+     - ten text pages (500 to 518, every other page) preloaded cold, ``THRESH.PROMOTE`` 4,
+       ``EPOCH_LEN`` 0, the reserve and both frame watermarks 0 and ``EXT_LOW_WM`` at its
+       maximum. Four rounds of single-beat reads over the ten pages are queued at once, so
+       AR takes one per cycle. Counter 10 must reach 10 within 30,000 cycles of the first
+       read, every page must be hot after FLUSH, and every line then reads back as the model
+       has it
+     - 
+   * - ``policy_hint_burst_epoch``
+     - ``policy_hint_burst`` with ``EPOCH_LEN`` 100,000, the reads all within the first
+       epoch
+     - 
+   * - ``policy_cross_many``
+     - 24 text pages (600 to 646, every other page) preloaded cold as in
+       ``policy_hint_burst``, ``THRESH.PROMOTE`` 2 and ``FRAME_LOW_WM`` 64. Every page is
+       read twice, one read at a time with 50 idle cycles after each response. Counters 10
+       and 20 must not move and ``FREE_COUNT(0)`` must stay 64. After ``FRAME_LOW_WM`` is
+       written to 0, counter 10 must reach 24 within 30,000 cycles, with the same checks
+       after FLUSH
      - 
    * - ``demote_write_phase``
      - one page demoted at a time (the only count at the threshold of 1), with a write

@@ -25,6 +25,7 @@ class host_txn;
   longint done_cycle = -1;
   int unsigned beats_seen;
   bit [1:0] resp_seen[$];
+  longint resp_cycle[$];
 
   // expected
   bit [1:0] expect_resp;
@@ -292,6 +293,7 @@ class host_agent;
     if (trace) tb_note($sformatf("host B id %0d resp %0d for %s", id, resp, txn.describe()));
     if (!txn.accepted) tb_error($sformatf("B for %s before it was accepted", txn.describe()));
     txn.resp_seen.push_back(resp);
+    txn.resp_cycle.push_back(cycle);
     txn.done = 1;
     txn.done_cycle = cycle;
     if (resp != RESP_OKAY) error_responses++;
@@ -345,6 +347,7 @@ class host_agent;
     if (trace) tb_note($sformatf("host R id %0d beat %0d resp %0d last %0d for %s", id, beat, resp, vif.rlast,
                                  txn.describe()));
     txn.resp_seen.push_back(resp);
+    txn.resp_cycle.push_back(cycle);
     if (resp != RESP_OKAY) error_responses++;
     if (txn.check_resp && resp != txn.expect_resp && !(txn.allow_error && resp == RESP_SLVERR))
       tb_error($sformatf("R beat %0d of %s is %0d, expected %0d", beat, txn.describe(), resp, txn.expect_resp));

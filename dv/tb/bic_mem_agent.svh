@@ -1,9 +1,21 @@
+class mem_answer_time;
+  bit write;
+  longint unsigned low;
+  longint unsigned high;
+  int unsigned shortest;
+  int unsigned longest;
+  bit ahead;
+  longint worst = -1;
+endclass
+
 class mem_read_txn;
   int unsigned id;
   bit [35:0] addr;
   int unsigned len;
+  longint ar_cycle;
   longint ready_cycle;
   int unsigned beat;
+  mem_answer_time timing;
 endclass
 
 class mem_write_txn;
@@ -17,6 +29,7 @@ class mem_write_txn;
   longint wlast_cycle;
   longint ready_cycle;
   bit [1:0] resp;
+  mem_answer_time timing;
 endclass
 
 class mem_range;
@@ -69,6 +82,13 @@ class mem_agent;
   mem_range slow[$];
   int unsigned slow_extra;
   mem_range watch;
+
+  // the first writes into fail_range after it is set are answered with SLVERR, one each
+  mem_range fail_range;
+  int unsigned fail_writes_left;
+
+  // answer times by direction and address, first match wins, in place of every delay knob above
+  mem_answer_time answer_times[$];
 
   // One write into hold_range that carries nonzero data is answered hold_cycles late. A fill writes only zeros, so
   // this holds the B of the host write that follows it into the same frame and no beat of the fill.
@@ -187,6 +207,40 @@ class mem_agent;
   function automatic void clear_errors();
     read_errors.delete();
     write_errors.delete();
+    fail_range = null;
+    fail_writes_left = 0;
+  endfunction
+
+  function automatic void fail_first_writes(longint unsigned low, longint unsigned bytes, int unsigned count);
+    fail_range = new(low, low + bytes, "first writes fail");
+    fail_writes_left = count;
+  endfunction
+
+  // A read with ahead set is sent before every other read that is ready, so that its answer time holds while long
+  // bursts of other reads wait as well.
+  function automatic mem_answer_time add_answer_time(bit write, longint unsigned low, longint unsigned bytes,
+                                                     int unsigned shortest, int unsigned longest, bit ahead = 0);
+    mem_answer_time timing = new();
+    timing.write = write;
+    timing.low = low;
+    timing.high = low + bytes;
+    timing.shortest = shortest;
+    timing.longest = longest;
+    timing.ahead = ahead;
+    answer_times.push_back(timing);
+    return timing;
+  endfunction
+
+  function automatic mem_answer_time answer_time(bit write, bit [35:0] addr);
+    foreach (answer_times[i])
+      if (answer_times[i].write == write && longint'(addr) >= answer_times[i].low &&
+          longint'(addr) < answer_times[i].high)
+        return answer_times[i];
+    return null;
+  endfunction
+
+  function automatic void answered(mem_answer_time timing, longint since);
+    if (timing != null && cycle - since > timing.worst) timing.worst = cycle - since;
   endfunction
 
   // transfers touching a slow range take slow_extra more cycles
@@ -285,8 +339,18 @@ class mem_agent;
         tb_error($sformatf("memory write id %0d beat %0d has WLAST %0d", txn.id, i, txn.last_seen[i]));
     for (int i = 0; i <= txn.len; i++)
       if (in_ranges(write_errors, longint'(txn.addr) + 64 * i)) txn.resp = RESP_SLVERR;
-    txn.ready_cycle = (txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle) + latency +
-        extra_delay(txn.len) + write_extra + slow_delay(txn.addr, txn.len);
+    if (fail_writes_left > 0 && longint'(txn.addr) + 64 * txn.len >= fail_range.low &&
+        longint'(txn.addr) < fail_range.high) begin
+      txn.resp = RESP_SLVERR;
+      fail_writes_left--;
+    end
+    txn.timing = answer_time(1, txn.addr);
+    if (txn.timing != null)
+      txn.ready_cycle = (txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle) +
+          $urandom_range(txn.timing.longest, txn.timing.shortest);
+    else
+      txn.ready_cycle = (txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle) + latency +
+          extra_delay(txn.len) + write_extra + slow_delay(txn.addr, txn.len);
     if (hold_range != null && held_write == null && longint'(txn.addr) >= hold_range.low &&
         longint'(txn.addr) < hold_range.high && txn.data.size() > 0) begin
       bit nonzero = 0;
@@ -344,6 +408,7 @@ class mem_agent;
         failed_write_cycle.push_back(cycle);
       end
       if (txn == held_write) held_b_cycle = cycle;
+      answered(txn.timing, txn.aw_cycle > txn.wlast_cycle ? txn.aw_cycle : txn.wlast_cycle);
       write_id_busy[txn.id] = 0;
       write_active = null;
       write_presented = 0;
@@ -353,6 +418,7 @@ class mem_agent;
     if (vif.rvalid && vif.rready) begin
       longint unsigned beat_addr = longint'(read_active.addr) + 64 * read_active.beat;
       r_beats++;
+      if (read_active.beat == 0) answered(read_active.timing, read_active.ar_cycle);
       if (watch != null && beat_addr + 64 > watch.low && beat_addr < watch.high) begin
         watch_r_beats++;
         watch_last_r_cycle = cycle;
@@ -388,7 +454,10 @@ class mem_agent;
       txn.id = vif.arid;
       txn.addr = vif.araddr;
       txn.len = vif.arlen;
-      txn.ready_cycle = cycle + latency + extra_delay(txn.len) + slow_delay(txn.addr, txn.len);
+      txn.ar_cycle = cycle;
+      txn.timing = answer_time(0, txn.addr);
+      if (txn.timing != null) txn.ready_cycle = cycle + $urandom_range(txn.timing.longest, txn.timing.shortest);
+      else txn.ready_cycle = cycle + latency + extra_delay(txn.len) + slow_delay(txn.addr, txn.len);
       reads.push_back(txn);
       if (trace) tb_note($sformatf("mem AR id %0d addr %h len %0d", txn.id, txn.addr, txn.len));
       ar_count++;
@@ -446,10 +515,16 @@ class mem_agent;
   function automatic int pick(longint now, bit from_writes);
     int chosen = -1;
     int eligible = 0;
+    bit chosen_ahead = 0;
     int size = from_writes ? writes.size() : reads.size();
     for (int i = 0; i < size; i++) begin
       longint ready = from_writes ? writes[i].ready_cycle : reads[i].ready_cycle;
-      if (ready <= now) begin
+      bit ahead = !from_writes && reads[i].timing != null && reads[i].timing.ahead;
+      if (ready <= now && ahead && !chosen_ahead) begin
+        chosen = i;
+        eligible = 1;
+        chosen_ahead = 1;
+      end else if (ready <= now && ahead == chosen_ahead) begin
         eligible++;
         if (chosen < 0 || (reorder && $urandom_range(eligible - 1, 0) == 0)) chosen = i;
       end

@@ -26,6 +26,9 @@
       "demote_enc_rate": demote_enc_rate();
       "policy_promote": policy_promote();
       "policy_promote_limits": policy_promote_limits();
+      "policy_hint_burst": policy_hint_burst(0);
+      "policy_hint_burst_epoch": policy_hint_burst(100000);
+      "policy_cross_many": policy_cross_many();
       "mig_rotation": mig_rotation();
       "meta_pinned_set": meta_pinned_set();
       default: found = 0;
@@ -1674,6 +1677,127 @@
         tb_error($sformatf("page %0d, never read, is in tier %0d", pages[i], entry_tier(pages[i])));
     foreach (pages[i]) read_now(line_addr(pages[i], 0), 63);
     ownership_check("end of test", 1, 0);
+  endtask
+
+  // candidate table
+
+  // Text pages preloaded cold after INIT. EXT_LOW_WM at its maximum holds every demotion off, and the reserve and
+  // the high watermark are zero.
+  task automatic candidate_start(longint unsigned pages[$], int unsigned threshold, int unsigned epoch_len,
+                                 int unsigned low_wm, int unsigned seed);
+    layout.place(1024, 64, 64);
+    layout.frame_reserve = 0;
+    layout.frame_low_wm = low_wm;
+    layout.frame_high_wm = 0;
+    layout.ext_low_wm = WATERMARK_MAX;
+    layout.epoch_len = epoch_len;
+    layout.promote_threshold = threshold;
+    layout.demote_threshold = 0;
+    env.strict_tier = 0;
+    env.start();
+    foreach (pages[i])
+      if (env.preload_corpus(pages[i], CORPUS_TEXT, seed + i) < 0)
+        tb_error($sformatf("testbench: page %0d does not fit 3 KB", pages[i]));
+  endtask
+
+  // Polls statistics counter 10 until it has moved by count or limit cycles have passed.
+  task automatic wait_promotions(longint unsigned base, int unsigned count, longint limit,
+                                 output longint unsigned moved);
+    longint unsigned value;
+    longint deadline = cycle + limit;
+    read_stat(STAT_PROMOTE, value);
+    while (value - base < count && cycle < deadline && !stop_requested) begin
+      env.wait_cycles(250);
+      read_stat(STAT_PROMOTE, value);
+    end
+    moved = value - base;
+  endtask
+
+  // After FLUSH every page of the list must be hot, and every line then reads back as the model has it.
+  task automatic expect_candidates_hot(longint unsigned pages[$], string what);
+    string cold = "";
+    ownership_check(what, 1, 0);
+    foreach (pages[i])
+      if (entry_tier(pages[i]) != TIER_HOT) cold = {cold, $sformatf(" %0d", pages[i])};
+    if (cold != "") tb_error($sformatf("%s: pages still cold after FLUSH:%s", what, cold));
+    read_every_line(pages);
+    ownership_check("end of test", 1, 0);
+  endtask
+
+  // Ten cold pages take four rounds of single-beat reads, all queued at once so that AR takes one per cycle. The
+  // fourth read of each page leaves its count at the threshold of 4, while reads of the other pages keep arriving.
+  task automatic policy_hint_burst(int unsigned epoch_len);
+    longint unsigned pages[$];
+    longint unsigned promotions;
+    longint unsigned moved;
+    host_txn reads[$];
+    longint start_cycle = cycle;
+    for (int i = 0; i < 10; i++) pages.push_back(500 + 2 * i);
+    candidate_start(pages, 4, epoch_len, 0, 2500);
+    quiet_knobs();
+    read_stat(STAT_PROMOTE, promotions);
+
+    for (int round = 0; round < 4; round++)
+      foreach (pages[i]) begin
+        host_txn txn = make_read(line_addr(pages[i], 16 * round + i), 0, BURST_INCR, i);
+        reads.push_back(txn);
+        host.submit(txn);
+      end
+    env.wait_host_idle();
+    tb_note($sformatf("40 reads accepted in cycles %0d to %0d", reads[0].accept_cycle, reads[$].accept_cycle));
+
+    // the stamps of the preloaded entries are 0, so every read must land in epoch 0
+    if (epoch_len > 0 && reads[$].accept_cycle - start_cycle >= epoch_len)
+      tb_error("testbench: the reads did not end within the first epoch");
+
+    wait_promotions(promotions, pages.size(), 30000 - (cycle - reads[0].accept_cycle), moved);
+    tb_note($sformatf("%0d promotions of %0d pages", moved, pages.size()));
+    if (moved != pages.size())
+      tb_error($sformatf("40 reads, 4 to each of %0d cold pages under THRESH.PROMOTE 4 and EPOCH_LEN %0d: %0d promotions within 30,000 cycles, expected %0d",
+                         pages.size(), epoch_len, moved, pages.size()));
+    expect_candidates_hot(pages, "after the burst");
+  endtask
+
+  // 24 cold pages cross a threshold of 2 while FRAME_LOW_WM at 64 holds every policy promotion back. The reads go one
+  // at a time with 50 idle cycles after each response, so every crossing is seen. Once the watermark is lowered,
+  // every candidate must be promoted.
+  task automatic policy_cross_many();
+    longint unsigned pages[$];
+    longint unsigned promotions;
+    longint unsigned migration_beats;
+    longint unsigned value;
+    longint unsigned moved;
+    bit [31:0] free;
+    for (int i = 0; i < 24; i++) pages.push_back(600 + 2 * i);
+    candidate_start(pages, 2, 0, 64, 2600);
+    quiet_knobs();
+    read_stat(STAT_PROMOTE, promotions);
+    read_stat(STAT_MIG_BEATS, migration_beats);
+
+    for (int round = 0; round < 2; round++)
+      foreach (pages[i]) begin
+        read_now(line_addr(pages[i], 32 * round + i), 0, BURST_INCR, i % 16);
+        env.wait_cycles(50);
+      end
+    env.wait_cycles(5000);
+
+    // 64 free frames are not more than FRAME_LOW_WM, so nothing may start
+    read_stat(STAT_PROMOTE, value);
+    if (value != promotions) tb_error($sformatf("%0d promotions with FRAME_LOW_WM at the free count of 64",
+                                                value - promotions));
+    read_stat(STAT_MIG_BEATS, value);
+    if (value != migration_beats) tb_error($sformatf("%0d migration-class beats with FRAME_LOW_WM at the free count",
+                                                     value - migration_beats));
+    apb.read(REG_FREE_COUNT, free);
+    if (free != 64) tb_error($sformatf("FREE_COUNT(0) is %0d before the watermark is lowered, expected 64", free));
+
+    apb.write(REG_FRAME_LOW_WM, 0);
+    wait_promotions(promotions, pages.size(), 30000, moved);
+    tb_note($sformatf("%0d promotions of %0d pages", moved, pages.size()));
+    if (moved != pages.size())
+      tb_error($sformatf("%0d cold pages read twice under THRESH.PROMOTE 2, then FRAME_LOW_WM 64 to 0: %0d promotions within 30,000 cycles, expected %0d",
+                         pages.size(), moved, pages.size()));
+    expect_candidates_hot(pages, "after the watermark");
   endtask
 
   // Demotions take extents of every class, and policy promotions free them again. FLUSH puts the freed pointers on
