@@ -77,7 +77,26 @@ Top-level tests
        their frame writes slowed by 400 cycles, beside 600 requests to twelve zero and four
        hot pages of the set; eight fills, at least four promotions, at least three frames
        written by migrations at once, every line read back, the model's image check after
-       FLUSH and the written pages hot)
+       FLUSH and the written pages hot), ``meta_reserve_fatal`` (two seeds: writes to three
+       of eight zero pages of one set start fills whose frame writes take 1,500 to 2,500
+       cycles, then random reads and writes to all eight with metadata reads answered in 26
+       to 100 cycles and write-backs in 600 to 1,200. The first metadata write-back gets
+       BRESP SLVERR, and traffic runs on for 4,000 cycles after ``STATUS.FATAL`` is read as
+       set. Every request completes, responses before the fatal state follow the model or are
+       SLVERR, every beat more than four cycles after that read is SLVERR, the first record
+       is ``FATAL_WB`` with ID 0 and the failed line, the last is ``FATAL_STATE``, and after
+       INIT 300 requests to the set and the model's image check after FLUSH pass),
+       ``meta_reserve_slow_wb`` (two seeds: three sets of eight pages, three preloaded cold
+       and five zero, under 1,200 random requests to the first 16 lines of each page, with
+       32 frames, a reserve of 4, ``FRAME_LOW_WM`` 16, ``FRAME_HIGH_WM`` 20, ``EPOCH_LEN``
+       2,000 and thresholds of 2 and 63. Metadata reads are answered in 1 to 160 cycles and
+       sent ahead of other reads, and every other read and every write in 1 to 3,000 cycles.
+       Fills, promotions and demotions must each occur, every response and read follows the
+       model, the image check after FLUSH passes, every line reads back, and the longest
+       metadata read answer must be at most 256 cycles). The reservation of a set is not
+       seen at the ports, so these two tests check completion, responses, data and the DRAM
+       image, and the bound of 1,024 cycles on the reserved page is left to the design's own
+       assertion.
    * - memory port classes
      - ``cap_zero``, ``cap_unlimited``
    * - errors and rejections

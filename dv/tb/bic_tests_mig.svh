@@ -31,6 +31,8 @@
       "policy_cross_many": policy_cross_many();
       "mig_rotation": mig_rotation();
       "meta_pinned_set": meta_pinned_set();
+      "meta_reserve_fatal": meta_reserve_fatal();
+      "meta_reserve_slow_wb": meta_reserve_slow_wb();
       default: found = 0;
     endcase
   endtask
@@ -2240,4 +2242,222 @@
     for (int k = 0; k < 16; k++)
       if ((k % 4 >= 2 || k >= 8) && entry_tier(page[k]) != TIER_HOT)
         tb_error($sformatf("written page %0d is in tier %0d after FLUSH", page[k], entry_tier(page[k])));
+  endtask
+
+  // reserved metadata sets
+
+  longint wb_fail_cycle;
+  longint fatal_seen_cycle;
+  bit fatal_watch_on;
+  bit fatal_watch_busy;
+
+  // Waits for the failed write into the metadata region at the memory port, then reads STATUS until FATAL is set.
+  // From then on the model rejects every request.
+  task automatic fatal_watch(longint unsigned low, longint unsigned bytes);
+    bit [31:0] status;
+    while (fatal_watch_on && !stop_requested && mem.first_failure(1, low, bytes, wb_fail_cycle) < 0)
+      @(posedge env.host_vif.clk);
+    while (fatal_watch_on && !stop_requested && wb_fail_cycle >= 0) begin
+      apb.read(REG_STATUS, status);
+      if (status[ST_FATAL]) begin
+        fatal_seen_cycle = apb.last_cycle;
+        bm_set_fatal(1);
+        break;
+      end
+    end
+    fatal_watch_busy = 0;
+  endtask
+
+  function automatic host_txn set_txn(longint unsigned pages[$], int unsigned write_percent);
+    return random_txn(pages[$urandom_range(pages.size() - 1, 0)], 1, write_percent, 3, 16, 16);
+  endfunction
+
+  // Eight zero pages of one metadata set take random reads and writes. Writes to three of them go first, and once
+  // their fills write frames the other pages contend for the fourth way, so the set is reserved. Metadata reads are
+  // answered in 26 to 100 cycles, write-backs in 600 to 1,200 and frame writes in 1,500 to 2,500, so the fills
+  // hold their pins while the write-backs are outstanding. The first write-back is answered with SLVERR, and
+  // traffic runs on for 4,000 cycles of the fatal state, past the commits of the fills.
+  task automatic meta_reserve_fatal();
+    localparam int SET = 77;
+    longint unsigned pages[$];
+    longint unsigned meta_low;
+    longint unsigned meta_bytes;
+    host_txn sent[$];
+    int unsigned after = 0;
+    int unsigned late_okay = 0;
+    int unsigned failed = 0;
+    int seen_cause;
+    int unsigned seen_id;
+    bit [37:0] seen_addr;
+    bit valid;
+    bit [31:0] status;
+    mem_answer_time meta_reads;
+    layout.place(4096, 64);
+    layout.hold_tiers();
+    env.start();
+    for (int k = 0; k < 8; k++) pages.push_back(SET + 512 * k);
+    meta_low = longint'(layout.meta_base) * 512;
+    meta_bytes = longint'(layout.host_pages) * 16;
+    mem.clear_failures();
+    mem.fail_first_writes(meta_low, meta_bytes, 1);
+    meta_reads = mem.add_answer_time(0, meta_low, meta_bytes, 26, 100, 1);
+    void'(mem.add_answer_time(1, meta_low, meta_bytes, 600, 1200));
+    void'(mem.add_answer_time(1, longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096, 1500,
+                              2500));
+    busy_knobs();
+
+    // the output queues drain in a few cycles only while RREADY and BREADY stay high
+    host.rready_percent = 100;
+    host.bready_percent = 100;
+
+    wb_fail_cycle = -1;
+    fatal_seen_cycle = -1;
+    fatal_watch_on = 1;
+    fatal_watch_busy = 1;
+    fork
+      fatal_watch(meta_low, meta_bytes);
+    join_none
+
+    // three fills first
+    mem.set_watch(longint'(layout.pool_base[0]) * 512, longint'(layout.pool_count[0]) * 4096);
+    for (int k = 0; k < 3; k++) begin
+      host_txn txn = make_write(line_addr(pages[k], 3 * k), 0, BURST_INCR, k);
+      txn.allow_error = 1;
+      txn.poison_on_error = 1;
+      sent.push_back(txn);
+      host.submit(txn);
+    end
+    for (int waited = 0; mem.watch_writes < 3 && waited < 2000 && !stop_requested; waited++)
+      @(posedge env.host_vif.clk);
+    if (mem.watch_writes < 3) tb_error($sformatf("testbench: %0d frame writes of the three fills within 2,000 cycles",
+                                                 mem.watch_writes));
+    mem.watch = null;
+
+    for (int i = 0; i < 20000 && (fatal_seen_cycle < 0 || after < 200 || cycle < fatal_seen_cycle + 4000) &&
+         !stop_requested; i++) begin
+      host_txn txn = set_txn(pages, 50);
+      while (host.pending >= 32 && !stop_requested) @(posedge env.host_vif.clk);
+      if (fatal_seen_cycle >= 0) after++;
+      txn.allow_error = 1;
+      txn.poison_on_error = 1;
+      sent.push_back(txn);
+      host.submit(txn);
+    end
+    env.wait_host_idle();
+    fatal_watch_on = 0;
+    while (fatal_watch_busy) @(posedge env.host_vif.clk);
+    if (stop_requested) return;
+    if (wb_fail_cycle < 0) begin
+      tb_error($sformatf("no metadata write-back reached the memory port in %0d requests", sent.size()));
+      return;
+    end
+    if (fatal_seen_cycle < 0) begin
+      tb_error($sformatf("STATUS.FATAL never set after the write-back error at %0d", wb_fail_cycle));
+      return;
+    end
+
+    // At most three R beats and one B were queued when the fatal state began, and they drain within a few cycles
+    // with RREADY and BREADY high. Every later beat is SLVERR.
+    foreach (sent[i]) begin
+      if (sent[i].resp_seen.size() > 0 && sent[i].resp_seen[0] != RESP_OKAY) failed++;
+      foreach (sent[i].resp_seen[b])
+        if (sent[i].resp_cycle[b] > fatal_seen_cycle + 4 && sent[i].resp_seen[b] != RESP_SLVERR) begin
+          if (late_okay++ == 0)
+            tb_error($sformatf("%s accepted at %0d: response %0d of beat %0d at %0d, after the fatal state was seen at %0d",
+                               sent[i].describe(), sent[i].accept_cycle, sent[i].resp_seen[b], b,
+                               sent[i].resp_cycle[b], fatal_seen_cycle));
+          break;
+        end
+    end
+    tb_note($sformatf("%0d requests, write-back error at %0d, FATAL seen at %0d, %0d answered with an error, %0d with OKAY beats after the fatal state",
+                      sent.size(), wb_fail_cycle, fatal_seen_cycle, failed, late_okay));
+
+    read_record(0, seen_cause, seen_id, seen_addr, valid);
+    if (!valid || seen_cause != CAUSE_FATAL_WB || seen_id != 0 || !mem.failed_address(1, longint'(seen_addr)))
+      tb_error($sformatf("first record valid %0d cause %0d id %0d addr %h, expected FATAL_WB, ID 0 and the failed line",
+                         valid, seen_cause, seen_id, seen_addr));
+    expect_last_cause(CAUSE_FATAL_STATE, "after the traffic in the fatal state");
+    expect_reg(REG_IRQ_STATUS, 32'(1) << IRQ_FATAL, 32'(1) << IRQ_FATAL, "IRQ FATAL");
+    tb_note($sformatf("longest metadata read answer %0d cycles", meta_reads.worst));
+    if (meta_reads.worst > 256)
+      tb_error($sformatf("testbench: a metadata read was answered after %0d cycles", meta_reads.worst));
+
+    // the block must still go idle, and INIT must leave the fatal state with the set usable
+    mem.clear_errors();
+    mem.answer_times.delete();
+    env.set_enable(0);
+    env.wait_status(ST_IDLE, 1);
+    env.start();
+    apb.read(REG_STATUS, status);
+    if (status[ST_FATAL]) tb_error($sformatf("INIT left STATUS %h", status));
+    for (int i = 0; i < 300 && !stop_requested; i++) begin
+      while (host.pending >= 32 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(set_txn(pages, 50));
+    end
+    env.wait_host_idle();
+    env.flush_and_check();
+  endtask
+
+  // Three metadata sets of eight pages each, three cold and five zero, take random traffic, with watermarks around
+  // the free frame count so that fills, promotions and demotions run together. Metadata reads are answered within
+  // 256 cycles and go ahead of other reads, and every other transfer, metadata write-backs included, takes 1 to
+  // 3,000 cycles.
+  task automatic meta_reserve_slow_wb();
+    int unsigned sets[3] = '{21, 150, 300};
+    longint unsigned pages[$];
+    longint unsigned meta_low;
+    longint unsigned meta_bytes;
+    longint unsigned base[3];
+    longint unsigned count[3];
+    int stats[3] = '{STAT_ZERO_FILL, STAT_PROMOTE, STAT_DEMOTE};
+    string names[3] = '{"zero-page fills", "promotions", "demotions"};
+    mem_answer_time meta_reads;
+    mem_answer_time data_reads;
+    mem_answer_time writes;
+    layout.place(4096, 32, 48);
+    layout.frame_reserve = 4;
+    layout.frame_low_wm = 16;
+    layout.frame_high_wm = 20;
+    layout.ext_low_wm = 0;
+    layout.epoch_len = 2000;
+    layout.promote_threshold = 2;
+    layout.demote_threshold = 63;
+    env.strict_tier = 0;
+    env.start();
+    foreach (sets[s])
+      for (int k = 0; k < 8; k++) begin
+        longint unsigned page = sets[s] + 512 * k;
+        pages.push_back(page);
+        if (k < 3 && env.preload_corpus(page, k + 1, 2700 + 8 * s + k) < 0)
+          tb_error($sformatf("testbench: page %0d does not fit 3 KB", page));
+      end
+
+    quiet_knobs();
+    mem.reorder = 1;
+    meta_low = longint'(layout.meta_base) * 512;
+    meta_bytes = longint'(layout.host_pages) * 16;
+    meta_reads = mem.add_answer_time(0, meta_low, meta_bytes, 1, 160, 1);
+    data_reads = mem.add_answer_time(0, 0, mem.dram_bytes, 1, 3000);
+    writes = mem.add_answer_time(1, 0, mem.dram_bytes, 1, 3000);
+    foreach (stats[i]) read_stat(stats[i], base[i]);
+
+    for (int i = 0; i < 1200 && !stop_requested; i++) begin
+      while (host.pending >= 32 && !stop_requested) @(posedge env.host_vif.clk);
+      host.submit(set_txn(pages, 35));
+    end
+    env.wait_host_idle();
+    foreach (stats[i]) begin
+      read_stat(stats[i], count[i]);
+      tb_note($sformatf("%0d %s", count[i] - base[i], names[i]));
+      if (count[i] == base[i]) tb_error($sformatf("testbench: no %s under the traffic", names[i]));
+    end
+    ownership_check("after the traffic", 1, 0);
+    read_every_line(pages);
+    ownership_check("end of test", 1, 0);
+
+    tb_note($sformatf("longest answers: metadata reads %0d, other reads %0d, writes %0d cycles", meta_reads.worst,
+                      data_reads.worst, writes.worst));
+    if (meta_reads.worst > 256)
+      tb_error($sformatf("testbench: a metadata read was answered after %0d cycles", meta_reads.worst));
+    mem.answer_times.delete();
   endtask
