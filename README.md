@@ -336,6 +336,13 @@ fails and does not fail `make test`.
   once the reservation ends. No test yet shows the need for keeping the last miss register
   and write-back slot for the reserved page, because the unit bench's slow write-back
   streams also pass without it.
+- The reserved page's wait bound cannot be seen at the ports, so only the metadata cache's
+  own assertion checks it. `meta_reserve_fatal` and `meta_reserve_slow_wb` check that every
+  request completes, the data and the DRAM image after FLUSH.
+- The specification gives no time from a threshold crossing to the start of its policy
+  promotion, and no time from a write-back or spill error to the fatal state, so
+  `policy_hint_burst`, `policy_cross_many` and `meta_reserve_fatal` use limits of their own
+  (30,000 cycles, and four cycles after `STATUS.FATAL` is read as set).
 - The metadata cache unit testbench accepts any pin refusal in a set that holds a
   reservation, and does not check that other pages never take a way of a reserved set.
 - `meta_pinned_set` checks that three frames are written at once, which asks for more
