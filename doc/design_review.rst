@@ -508,7 +508,8 @@ Ports and structure
        and write-backs are answered within 256 cycles, and the assertion checks it only
        then, from counters of those ages at the cache's ports.
      - top: ``meta_reserve_slow_wb``; metadata cache unit: ``reserve_slow_wb_71``,
-       ``reserve_slow_wb_72``
+       ``reserve_slow_wb_72``, ``reserve_spare_mshr`` and ``reserve_spare_wb`` (the wait
+       assertion fired on each of the last two without its half of the fix)
    * - P24
      - The synthesis timing of the block left out every path from ``i_rst_n``, but the
        reset was also ANDed into same-cycle ready and enable terms of the memory port

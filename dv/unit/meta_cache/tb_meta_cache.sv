@@ -144,7 +144,9 @@ module tb_meta_cache;
   bit read_err_page[int];
   bit write_err_page[int];
   int read_count[int];
+  int read_latency_min;
   int read_latency_max;
+  int write_latency_min;
   int write_latency_max;
   int ready_percent;
   bit stray_traffic;
@@ -169,6 +171,11 @@ module tb_meta_cache;
   op_t park_mshr[MSHRS][$];
   op_t park_retry[$];
   int issue_percent;
+  bit newer_on_fill;
+  bit newer_on_wb;
+  int newer_sets[$];
+  int newer_tag;
+  int newer_serial;
   int s3_pin_percent;
   int pin_refuse_percent;
   longint commit_cycle;
@@ -340,6 +347,18 @@ module tb_meta_cache;
     o.refuse = refuse;
     o.issue_cycle = 0;
     ready_q.push_back(o);
+  endfunction
+
+  // A miss of a new page of another set, queued ahead of every replay. Queued in the cycle
+  // that a fill or a write-back B frees a miss register or slot, it reaches stage 2 first.
+  function automatic void queue_newer();
+    int page;
+    page = page_at(newer_sets[newer_serial%newer_sets.size()],
+                   newer_tag + newer_serial / newer_sets.size());
+    newer_serial++;
+    place(page);
+    enqueue(OP_HOST_WRITE, page);
+    ready_q.push_front(ready_q.pop_back());
   endfunction
 
   function automatic bit is_host(pipe_op_e op);
@@ -519,6 +538,7 @@ module tb_meta_cache;
       end
     end
     while (park_mshr[fill_mshr].size() != 0) ready_q.push_back(park_mshr[fill_mshr].pop_front());
+    if (newer_on_fill) queue_newer();
   endfunction
 
   // memory model of the metadata region
@@ -543,7 +563,7 @@ module tb_meta_cache;
       end
       read_count[page] = read_count.exists(page) ? read_count[page] + 1 : 1;
       if (page == trace_page) $display("trace %0d: read %h", cycle, dram[page]);
-      r.due = cycle + $urandom_range(2, read_latency_max);
+      r.due = cycle + $urandom_range(read_latency_min, read_latency_max);
       r.ctx = m;
       for (int k = 0; k < ENTRIES_PER_LINE; k++) begin
         int neighbour;
@@ -640,7 +660,7 @@ module tb_meta_cache;
               if (!flushing) model_evicted[page] = 1;
             end
           end
-          w.due = cycle + $urandom_range(1, write_latency_max);
+          w.due = cycle + $urandom_range(write_latency_min, write_latency_max);
           w.ctx = a.ctx;
           w.page = page;
           w.err = write_err_page.exists(page);
@@ -667,6 +687,7 @@ module tb_meta_cache;
       // a failed write still lands, so the model stays comparable after the error
       dram[write_q[pick].page] = write_q[pick].data;
       write_q.delete(pick);
+      if (newer_on_wb) queue_newer();
     end else if (stray_traffic && $urandom_range(0, 9) == 0) begin
       wr_rsp_valid = 1'b1;
       wr_rsp.src = SRC_W'(WR_SRC_HOST);
@@ -864,20 +885,24 @@ module tb_meta_cache;
   endtask
 
   function automatic void defaults();
+    read_latency_min = 2;
     read_latency_max = 30;
+    write_latency_min = 1;
     write_latency_max = 40;
     ready_percent = 80;
     issue_percent = 90;
     s3_pin_percent = 0;
     pin_refuse_percent = 0;
     stray_traffic = 1;
+    newer_on_fill = 0;
+    newer_on_wb = 0;
   endfunction
 
   function automatic int page_at(int set, int tag);
     return tag * META_SETS + set;
   endfunction
 
-  task automatic place(int page, bit bad = 0);
+  function automatic void place(int page, bit bad = 0);
     meta_entry_t e;
     e = valid_entry();
     if (bad) begin
@@ -886,7 +911,7 @@ module tb_meta_cache;
     set_entry(page, e);
     model_pin[page] = 0;
     pin_busy[page] = 0;
-  endtask
+  endfunction
 
   task automatic begin_test(string name, output int start_errors);
     $display("test %s", name);
@@ -1463,6 +1488,133 @@ module tb_meta_cache;
     end_test(name, start);
   endtask
 
+  // pages 1 to 3 of the set pinned, page 4 cached dirty
+  task automatic spare_pins(int set);
+    for (int t = 1; t <= 6; t++) place(page_at(set, t));
+    for (int t = 1; t <= 4; t++) enqueue(OP_HOST_WRITE, page_at(set, t));
+    drain("spare warm");
+    enqueue(OP_MIG_PIN, page_at(set, 1));
+    enqueue(OP_MIG_PIN, page_at(set, 2));
+    enqueue(OP_MIG_PIN, page_at(set, 3), 1);
+    drain("spare pins");
+    if (pins_in_set(set, 0) != 3) fail("three pins not granted");
+  endtask
+
+  // page 6 finds no way that it can take and reserves the set
+  task automatic spare_reserve(int set);
+    bit refused;
+    enqueue(OP_HOST_READ, page_at(set, 6));
+    refused = 0;
+    for (int i = 0; i < 100 && !refused; i++) begin
+      step();
+      refused = refused_page.exists(page_at(set, 6));
+    end
+    if (!refused) fail("page of a set without a free way was not refused");
+  endtask
+
+  // the unpin ends a migration of the set, and the reserved page must then be found in time
+  task automatic spare_stream(int set, int unpin_delay, int length);
+    longint unpin_cycle;
+    longint found_cycle;
+    unpin_cycle = -1;
+    found_cycle = -1;
+    for (int i = 0; found_cycle < 0 && i < length + WATCHDOG; i++) begin
+      if (i == unpin_delay) begin
+        pin_busy[page_at(set, 1)] = 1;
+        enqueue(OP_MIG_UNPIN, page_at(set, 1));
+      end
+      if (i == length) begin
+        newer_on_fill = 0;
+        newer_on_wb = 0;
+      end
+      step();
+      if (unpin_cycle < 0 && i >= unpin_delay && model_pin[page_at(set, 1)] == 0) begin
+        unpin_cycle = cycle;
+      end
+      if (!refused_page.exists(page_at(set, 6))) found_cycle = cycle;
+    end
+    newer_on_fill = 0;
+    newer_on_wb = 0;
+    if (unpin_cycle < 0 || found_cycle < unpin_cycle) begin
+      fail($sformatf("reserved page found in cycle %0d, unpin answered in cycle %0d", found_cycle,
+                     unpin_cycle));
+    end else begin
+      $display("  reserved page found %0d cycles after the unpin", found_cycle - unpin_cycle);
+      if (found_cycle - unpin_cycle > 1024) fail("reserved page not found within 1,024 cycles");
+    end
+  endtask
+
+  // Fifteen misses of other sets and page 5, which takes the fourth way, hold every miss
+  // register. Reads take 150 to 240 cycles and each fill is followed by a newer miss.
+  task automatic test_reserve_spare_mshr();
+    int start;
+    int set;
+    begin_test("reserve_spare_mshr", start);
+    void'($urandom(81));
+    do_flush();
+    do_init();
+    set = 140;
+    newer_sets.delete();
+    for (int s = 0; s < META_SETS; s++) if (s != set) newer_sets.push_back(s);
+    newer_tag = 20;
+    newer_serial = 0;
+    spare_pins(set);
+    issue_percent = 100;
+    ready_percent = 100;
+    read_latency_min = 150;
+    read_latency_max = 240;
+    repeat (15) queue_newer();
+    enqueue(OP_HOST_WRITE, page_at(set, 5));
+    spare_reserve(set);
+    newer_on_fill = 1;
+    spare_stream(set, 0, 1400);
+    drain("reserve spare mshr");
+    unpin_all();
+    do_flush();
+    do_init();
+    end_test("reserve_spare_mshr", start);
+  endtask
+
+  // Every way of 32 other sets is dirty, so each newer miss there writes back its victim.
+  // Sixteen of them take every write-back slot, which leaves page 6 no way, because page 4
+  // is dirty. Write-backs take 150 to 230 cycles and reads at most 20, and each B is followed
+  // by a newer miss. The set has no clean way, which page 6 could take without a slot.
+  task automatic test_reserve_spare_wb();
+    int start;
+    int set;
+    begin_test("reserve_spare_wb", start);
+    void'($urandom(82));
+    do_flush();
+    do_init();
+    set = 150;
+    newer_sets.delete();
+    for (int s = 0; s < 32; s++) newer_sets.push_back(160 + 3 * s);
+    newer_tag = 10;
+    newer_serial = 0;
+    foreach (newer_sets[i]) begin
+      for (int t = 1; t <= 4; t++) begin
+        place(page_at(newer_sets[i], t));
+        enqueue(OP_HOST_WRITE, page_at(newer_sets[i], t));
+      end
+    end
+    drain("spare dirty sets");
+    spare_pins(set);
+    issue_percent = 100;
+    ready_percent = 100;
+    write_latency_min = 150;
+    write_latency_max = 230;
+    read_latency_max = 20;
+    repeat (16) queue_newer();
+    spare_reserve(set);
+    newer_on_wb = 1;
+    spare_stream(set, 40, 1400);
+    drain("reserve spare wb");
+    unpin_all();
+    do_flush();
+    do_init();
+    end_test("reserve_spare_wb", start);
+  endtask
+
   // random op streams on fixed seeds
   task automatic test_random(int seed, int ops, bit with_reset, bit with_clean = 0);
     int start;
@@ -1583,6 +1735,8 @@ module tb_meta_cache;
     test_reserve_fatal();
     test_reserve_slow_wb(71, 250);
     test_reserve_slow_wb(72, 3000);
+    test_reserve_spare_mshr();
+    test_reserve_spare_wb();
     test_random(11, 4000, 0);
     test_random(22, 4000, 0);
     test_random(33, 4000, 1);

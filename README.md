@@ -333,9 +333,10 @@ fails and does not fail `make test`.
   metadata reads and write-backs are answered within 256 cycles. It is checked under those
   conditions by a simulation assertion, not proved. Requests to other pages of that set
   have no bound of their own, and a newer request can take the set ahead of older waiters
-  once the reservation ends. No test yet shows the need for keeping the last miss register
-  and write-back slot for the reserved page, because the unit bench's slow write-back
-  streams also pass without it.
+  once the reservation ends. The need for keeping the last miss register and write-back
+  slot for the reserved page is shown only by the unit tests `reserve_spare_mshr` and
+  `reserve_spare_wb`, whose host model queues every newer miss ahead of the replays. The
+  unit bench's slow write-back streams still pass without it.
 - The metadata cache unit testbench accepts any pin refusal in a set that holds a
   reservation, and does not check that other pages never take a way of a reserved set.
 - `meta_pinned_set` checks that three frames are written at once, which asks for more
