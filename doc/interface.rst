@@ -442,9 +442,13 @@ A cold page becomes a candidate for a policy promotion when an access leaves its
 at or above ``THRESH.PROMOTE``. Up to 256 candidates wait in the order of those accesses
 until their promotion is chosen. Such an access is kept at any rate of accesses, and is
 ignored only when its page is already waiting, when the page's policy promotion has been
-chosen and has not ended, or when 256 candidates are waiting. A page whose policy
-promotion is refused or dropped therefore becomes a candidate again only at a later
-access. INIT discards every candidate.
+chosen and has not ended, when a migration of the page is in progress, or when 256
+candidates are waiting. A crossing that meets a full table within two cycles of another
+crossing of its page may be ignored although a candidate left in between. A page whose
+policy promotion is refused or dropped therefore becomes a candidate again only at a later
+access. A waiting candidate is not judged again, so it is promoted even when its ``HOT``
+has decayed or ``THRESH.PROMOTE`` has been raised since it crossed. INIT discards every
+candidate and the promotion chosen but not yet taken by the migration engine.
 
 Policy promotions are started while ``CTRL.ENABLE`` is set, the block is not in the fatal
 state, the cap is not zero and more frames are free than both ``FRAME_RESERVE`` and
@@ -470,8 +474,8 @@ to a bucket that holds at most 128, and a migration-class burst of ``n`` beats i
 only when the bucket holds more than ``n - 1`` tokens, which it then takes. Over any
 window of ``T`` cycles the migration-class beats issued (statistics counter 20) are
 therefore at most ``128 + min(CAP.BEATS, 128) x (T / CAP_INTERVAL + 1)``. With
-``CAP.UNLIMITED`` set the bucket does not apply. With ``CAP.BEATS`` zero no policy migration
-is started, and the traffic of those already in flight is no longer limited, so they
+``CAP.UNLIMITED`` set the bucket does not apply. With ``CAP.UNLIMITED`` clear and
+``CAP.BEATS`` zero (the cap is zero) no policy migration is started, and the traffic of those already in flight is no longer limited, so they
 finish. Host traffic and migrations that a host write waits on are never limited.
 
 Host-class requests are always issued ahead of migration-class requests. Reads and writes
@@ -608,7 +612,9 @@ output comes from a register or from logic on registers, and no input reaches an
 the same cycle. From the first clock edge at which ``i_rst_n`` is sampled low until it is
 released, every READY and VALID output is low and ``o_irq`` is low. A transfer is accepted
 at the earliest in the first cycle after ``i_rst_n`` is sampled high, on every port,
-including the register port.
+including the register port. A handshake that completes at the first edge at which
+``i_rst_n`` is sampled low is dropped by the block, and the APB requester, like the
+interconnects, must be reset with the block, so an APB access never spans a reset.
 
 Registers
 ---------

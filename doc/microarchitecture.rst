@@ -1653,11 +1653,12 @@ Hotness and policy
 crossed the promotion threshold, and takes one hint per cycle with no queue in front. A
 hint whose count is at or above the threshold is registered. In the next cycle its page is
 compared with the pages of the table, with the page that the write stage pushes in that
-cycle and with the pages held by the engine, and a page found in none of them is pushed
+cycle, with the offer register and with the pages held by the engine, and a page found in none of them is pushed
 at the tail of the table in the cycle after, unless all 256 entries are taken. Entries
 leave only at the head, when the oldest candidate is moved to the offer register, so the
-table is a circular queue and needs no search for a slot. Hints below the threshold are
-not kept, because a page reaches the table only by a crossing. Offers are made to the
+table is a circular queue and needs no search for a slot. Only cold hints reach the table,
+and hints below the threshold are not kept, because a page reaches the table only by a
+crossing. Offers are made to the
 migration engine while free frames are above the higher of the reserve and the low
 watermark, and while fewer than eight offered pages are without their done.
 
