@@ -442,8 +442,8 @@ A cold page becomes a candidate for a policy promotion when an access leaves its
 at or above ``THRESH.PROMOTE``. Up to 256 candidates wait in the order of those accesses
 until their promotion is chosen. Such an access is kept at any rate of accesses, and is
 ignored only when its page is already waiting, when the page's policy promotion has been
-chosen and has not ended, when a migration of the page is in progress, or when 256
-candidates are waiting. A crossing that meets a full table within two cycles of another
+chosen and has not ended, or when 256 candidates are waiting. A candidate whose page is
+hot or under another migration when it is chosen is dropped by the migration engine. A crossing that meets a full table within two cycles of another
 crossing of its page may be ignored although a candidate left in between. A page whose
 policy promotion is refused or dropped therefore becomes a candidate again only at a later
 access. A waiting candidate is not judged again, so it is promoted even when its ``HOT``
