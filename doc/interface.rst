@@ -438,17 +438,18 @@ scanner reads its line. The visits stop while every cycle brings a request, so u
 host load a dirty entry may stay unseen. Two writes of one entry are never in flight at
 once.
 
-A cold page becomes a candidate for a policy promotion when an access leaves its ``HOT``
-at or above ``THRESH.PROMOTE``. Up to 256 candidates wait in the order of those accesses
-until their promotion is chosen. Such an access is kept at any rate of accesses, and is
-ignored only when its page is already waiting, when the page's policy promotion has been
-chosen and has not ended, or when 256 candidates are waiting. A candidate whose page is
-hot or under another migration when it is chosen is dropped by the migration engine. A crossing that meets a full table within two cycles of another
-crossing of its page may be ignored although a candidate left in between. A page whose
-policy promotion is refused or dropped therefore becomes a candidate again only at a later
-access. A waiting candidate is not judged again, so it is promoted even when its ``HOT``
-has decayed or ``THRESH.PROMOTE`` has been raised since it crossed. INIT discards every
-candidate and the promotion chosen but not yet taken by the migration engine.
+A cold page becomes a candidate for a policy promotion when an access leaves its ``HOT`` at
+or above ``THRESH.PROMOTE``. Up to 256 candidates wait in the order of those accesses until
+their promotion is chosen. Such an access is kept at any rate of accesses, and is ignored
+only when its page is already waiting, when the page's policy promotion has been chosen and
+has not ended, or when 256 candidates are waiting. A candidate whose page is hot or under
+another migration when it is chosen is dropped by the migration engine. A crossing that
+meets a full table within two cycles of another crossing of its page may be ignored
+although a candidate left in between. A page whose policy promotion is refused or dropped
+therefore becomes a candidate again only at a later access. A waiting candidate is not
+judged again, so it is promoted even when its ``HOT`` has decayed or ``THRESH.PROMOTE`` has
+been raised since it crossed. INIT discards every candidate and the promotion chosen but
+not yet taken by the migration engine.
 
 Policy promotions are started while ``CTRL.ENABLE`` is set, the block is not in the fatal
 state, the cap is not zero and more frames are free than both ``FRAME_RESERVE`` and
