@@ -584,16 +584,16 @@ Size by unit
 The table gives the ASAP7 cells, flops and RAM macros of each unit of ``bic_top``, with
 everything below it, and the worst setup slack at the unit's flops, macros and outputs. It
 is printed by ``make synth SYNTH_HIERARCHICAL=1`` after synthesis, at the slow corner
-before placement. The figures below come from a run that left the reset paths out, and the
-whole block has not been timed with the reset tree estimate. A cell is counted in the unit whose
-instance name it carries, below ``bic_top`` or below ``bic_tier``. The combinational cells
-of the host port, decompressor, compressor and copy unit wrappers are flattened into
-``bic_top`` and lose their names, so the top-level row holds them along with the glue of
-``bic_top``. ``make size`` gives a similar split in generic gates, without technology
-mapping. The block's area is 140,121 um2, and no path has less than 300 ps of setup slack. The
-worst path (+500.8 ps) runs from the host read address, which has 625 ps of input delay,
-through the read engine's buffer allocator, the pipeline's load stage and the hazard table
-to the slot members of the host pipeline.
+before placement, with the reset paths timed against the estimated reset tree. A cell is
+counted in the unit whose instance name it carries, below ``bic_top`` or below
+``bic_tier``. The combinational cells of the host port, decompressor, compressor and copy
+unit wrappers are flattened into ``bic_top`` and lose their names, so the top-level row
+holds them along with the glue of ``bic_top``. ``make size`` gives a similar split in
+generic gates, without technology mapping. The block's area is 136,541 um2, and no path has
+less than 300 ps of setup slack. The worst path (+462.4 ps) runs from the read pointer of
+the host write address queue through the write engine's buffer allocator to the slot
+members of the host pipeline. The worst reset path (+1,162.7 ps) ends at a pin flop of the
+metadata store.
 
 .. list-table::
    :header-rows: 1
@@ -606,76 +606,76 @@ to the slot members of the host pipeline.
      - Setup slack (ps)
    * - host port
      - ``bic_host_port``
-     - 191,435
+     - 192,186
      - 27,026
      - 30
-     - 500.8
+     - 462.4
    * - metadata cache
      - ``bic_meta_cache``
-     - 107,856
+     - 108,358
      - 15,525
      - 28
-     - 1,633.9
+     - 1,162.7
    * - space allocator
      - ``bic_alloc``
-     - 64,483
+     - 65,951
      - 7,071
      - 0
-     - 1,463.5
+     - 1,354.1
    * - memory port
      - ``bic_mem_port``
-     - 41,861
+     - 40,657
      - 6,342
      - 0
-     - 1,145.8
+     - 1,211.5
    * - register block
      - ``bic_csr``
-     - 22,272
+     - 22,682
      - 2,719
      - 0
-     - 1,011.3
+     - 1,028.1
    * - migration engine
      - ``bic_migrate``
-     - 28,749
+     - 27,939
      - 2,171
      - 0
-     - 756.0
+     - 747.0
    * - copy unit
      - ``bic_mig_copy``
-     - 2,192
+     - 2,151
      - 454
      - 12
-     - 1,596.9
+     - 1,307.9
    * - policy unit
      - ``bic_policy``
-     - 82,318
-     - 11,506
+     - 54,141
+     - 7,675
      - 0
-     - 1,651.2
+     - 1,286.1
    * - LZ4 decompressor
      - ``bic_lz4_dec``
-     - 174,752
+     - 174,750
      - 12,767
      - 52
-     - 633.9
+     - 517.7
    * - LZ4 compressor
      - ``bic_lz4_enc``
-     - 95,181
+     - 94,996
      - 6,010
      - 52
-     - 1,699.1
+     - 1,180.9
    * - top-level logic
      - ``bic_top``
-     - 1,848
+     - 1,846
      - 0
      - 0
      - 2,180.5
    * - whole block
      - ``bic_top``
-     - 812,947
-     - 91,591
+     - 785,657
+     - 87,760
      - 174
-     - 500.8
+     - 462.4
 
 The block uses 174 macros. The decompressor's history banks are on macros although each
 holds only 1,024 bits, and every other array on a macro is over 4,096 bits.
@@ -732,8 +732,8 @@ The decompressor holds its two 1 KB history contexts in 32 ``fakeregfile_32x46``
 SYNTH_HIERARCHICAL=1`` in which the decompressor had 352,071 cells, 45,552 flops and 20
 macros, and the worst path of the block had +131.3 ps from the read pointer of a context's
 block information queue to the read position of its run queue. With the macros the
-decompressor has 174,752 cells and 12,767 flops and the block 812,947 cells, and the worst
-path of the decompressor has +633.9 ps (see Size by unit). Yosys generic synthesis of the decompressor
+decompressor has 174,750 cells and 12,767 flops and the block 785,657 cells, and the worst
+path of the decompressor has +517.7 ps (see Size by unit). Yosys generic synthesis of the decompressor
 alone (``read_slang`` of ``rtl/lz4dec.f`` with ``SYNTHESIS`` defined and the macros as
 black boxes, then ``proc``, ``flatten``, ``opt -fast``, ``memory``, ``techmap`` and ``stat``) gave the figures below.
 Yosys merges the two port copies of the flop history, because both are written alike, so
