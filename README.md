@@ -8,11 +8,9 @@ says which. The block is written in SystemVerilog for one clock at 320 MHz in AS
 
 The `ID` register reads 0x42494310 (part "BIC", version 1.0). Every feature below works in
 `bic_top` and is tested at the top level, and no hang or data corruption is known. The
-release is not signed off, because 22 of the 34 layout rows have not passed `make pnr`
-(see Known issues). In synthesis the whole block meets 320 MHz on every path that does not
-start at the reset port, and its netlist passes the gate-level test. `make synth` times the
-reset paths too, with an estimated reset tree, but that has been run on the memory port
-alone and not on the whole block.
+release is not signed off, because LAYOUT_PASSED of the 34 layout rows have passed `make pnr`
+(see Known issues). In synthesis the whole block meets 320 MHz on every path, the reset
+paths included with an estimated reset tree, and GL_SENTENCE
 
 ```
           host AXI4 (512 b)                                     APB4        irq
@@ -151,8 +149,8 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate, back-to-back pages of each corpus and of dense sequences | 8 B per cycle | 8.0 | `make test` (unit lz4_enc) |
 | compressed size against liblz4 default, per corpus | at most 1.15 | 0.949 to 1.063 | `make test` (unit lz4_enc) |
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
-| setup slack at 320 MHz, slow corner, before placement, reset paths left out | at least 0 | +500.8 ps, 812,947 cells, 140,121 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| setup slack of the reset paths at 320 MHz, slow corner, before placement, with the estimated reset tree | at least 0 | memory port synthesized alone: +1,350.1 ps flat and +1,331.0 ps with `SYNTH_HIERARCHICAL=1`; whole block not run | `make synth DESIGN_NAME=bic_mem_port` |
+| setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
+| the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 12 of 34 rows pass, 22 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, 152 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles (the same count as the RTL), flops from a random start, Icarus Verilog 13, compiled in 33 minutes and run in 6 on a loaded machine | `make gl` |
@@ -178,13 +176,12 @@ given the delay and leaf slew of an estimated tree over the whole block, 900 ps 
 delay. The timing script fails when either figure is missing or no timed path starts at the
 reset port. The microarchitecture gives the estimate.
 
-The synthesis of the whole block given here (`make synth SYNTH_HIERARCHICAL=1`, stock
-OpenROAD flow for ASAP7 with the slang frontend, `syn/config.mk` and `syn/constraint.sdc`)
-was timed with the reset paths left out. It took 64 minutes, and its timing report 3 more. Its
-worst path, +500.8 ps, runs from the host read address through the read engine's buffer
-allocator and the pipeline's load stage to the host pipeline's slot members. The
-decompressor's worst path has +633.9 ps, and the table Size by unit in the
-microarchitecture gives every unit.
+The synthesis of the whole block (`make synth SYNTH_HIERARCHICAL=1`, stock OpenROAD flow
+for ASAP7 with the slang frontend, `syn/config.mk` and `syn/constraint.sdc`) took 78
+minutes and its timing report 4 more, on a machine shared with layouts. Its worst path,
++462.4 ps, runs from the read pointer of the host write address queue through the write
+engine's buffer allocator to the slot members of the host pipeline. The worst reset path
+has +1,162.7 ps, and the table Size by unit in the microarchitecture gives every unit.
 
 `make pnr` lays out each row of `syn/pnr_units.txt` on its own from `syn/config.mk` and
 `syn/constraint.sdc` in the stock flow, at the row's core utilization and parameters,
