@@ -8,9 +8,10 @@ says which. The block is written in SystemVerilog for one clock at 320 MHz in AS
 
 The `ID` register reads 0x42494310 (part "BIC", version 1.0). Every feature below works in
 `bic_top` and is tested at the top level, and no hang or data corruption is known. The
-release is not signed off, because LAYOUT_PASSED of the 34 layout rows have passed `make pnr`
+release is not signed off, because not every one of the 34 layout rows has passed `make pnr`
 (see Known issues). In synthesis the whole block meets 320 MHz on every path, the reset
-paths included with an estimated reset tree, and GL_SENTENCE
+paths included with an estimated reset tree. The gate-level test ran on the netlist of an
+earlier tree (see Measured results).
 
 ```
           host AXI4 (512 b)                                     APB4        irq
