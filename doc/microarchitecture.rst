@@ -949,9 +949,11 @@ repair reached the flow's buffer limit at 1,012 buffers with -102.8 ps left. Wit
 ports referred to a flop, CTS of the copy unit inserts 229 hold buffers and meets hold.
 
 Global routing may leave a few overflows to the detailed router, whose DRC count decides
-the layout, and hold is repaired with 10 ps to spare, above the 7.4 ps of BC hold slack
-that routing took from a layout repaired to zero. A larger margin ran the decompressor
-fetch into the flow's hold buffer limit at its macro write-data inputs.
+the layout, and hold is repaired with 30 ps to spare, because routing took up to 20 ps of BC hold
+slack from a layout repaired with 10 ps. Hold repair after CTS may insert buffers up to half
+the instance count of a layout (``syn/pre_cts.tcl``), instead of the flow's 20 %, because
+the write-data pins of the macros hold for 50 ps and a layout whose area is mostly macros
+has few instances.
 
 Every layout gives its inputs a minimum delay of 30 ps and checks its outputs against the
 reference edge itself. An input changes no earlier than a flop of the neighbouring layout

@@ -47,10 +47,10 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Hold is repaired with 10 ps to spare, above the 7.4 ps of BC hold slack that routing took
-# from a layout repaired to zero. With 15 ps the host fetch of the decompressor reached the
-# flow's hold buffer limit at 12.9 ps of slack at the write-data inputs of its macros.
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired with 30 ps to spare, because routing took up to 20 ps of BC hold slack
+# from a layout repaired with 10 ps (the host fetch of the decompressor, at the write-data
+# inputs of its macros).
+export HOLD_SLACK_MARGIN = 30
 export PRE_CTS_TCL = $(BIC_ROOT)/syn/pre_cts.tcl
 
 # A few overflows left by global routing are passed on to the detailed router, whose
