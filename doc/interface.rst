@@ -507,18 +507,26 @@ reservation also ends when the page's metadata read fails, and at INIT. In the f
 it ends when a request to the page is answered. Requests to other pages are served after
 it, in no fixed order.
 
-Once a migration of the set has ended, the reserved page's entry is found within 1,024
-cycles, or in the fatal state its request is answered within that time, as long as both of
-these hold from the end of the migration on:
+Once a migration of the set has ended, the reserved page's entry is found within 2,048
+cycles, or in the fatal state its request is answered within that time. A reservation made
+while no entry of the set is held by a migration has the same guarantee within 4,096 cycles
+of the request that made it. Both bounds hold as long as these hold from the end of the
+migration, or from the reservation, on:
 
 * every metadata read is answered within 256 cycles;
-* every metadata write-back is answered within 256 cycles.
+* every metadata write-back is answered within 256 cycles;
+* no host request to another page waits to be retried.
 
-Each is counted from the first cycle in which the metadata cache asks the memory port for
-it, so the wait at the memory port for arbitration and a free ID is included. The second
-condition also covers a write-back of the reserved page's own entry, because the read of
-that entry waits for its B. Without these conditions the reserved page is still served, but
-with no bound.
+The first two are counted from the first cycle in which the metadata cache asks the memory
+port for the read or write-back, so the wait at the memory port for arbitration and a free
+ID is included. The second also covers a write-back of the reserved page's own entry,
+because the read of that entry waits for its B. The third is needed because retried
+requests are replayed oldest first and every metadata read, write-back or migration end
+wakes all of them, so requests accepted earlier can keep the reserved page's request from
+being replayed for as long as they are refused. It covers requests that wait for a miss
+register, a write-back buffer or an entry of their set, requests to the reserved set, and
+host writes that wait to start a migration. Without these conditions the reserved page is still
+served, but with no bound.
 
 Commands
 --------

@@ -264,12 +264,26 @@ its steps can be in flight. In the fatal state the host pipeline answers a reque
 the register. Stage 3 is used rather than stage 2 because the fatal state can begin
 between the two.
 
-The wait bound of the specification is checked by a simulation assertion in
-``bic_meta_decide``, which counts from the first unpin in the reserved set until the
+The wait bounds of the specification are checked by a simulation assertion in
+``bic_meta_decide``. It counts from the first unpin in the reserved set, or from the
+reservation when stage 2 saw no pinned way in the set (stage 3 pins included), until the
 register clears. Simulation counters in ``bic_meta_cache`` keep the age of every metadata
-read (by miss register) and write-back (by slot) from its first request cycle at the
-cache's memory ports to its response. Once one of them passes 256 cycles during a wait,
-that wait is not checked (``i_memory_late``).
+read (by miss register) and write-back (by slot) from its first request cycle at the cache's
+memory ports to its response. A wait is not checked once one of them passes 256 cycles
+(``i_memory_late``), or once stage 3 answers a host op of another page with a retry, or
+with a hit of a zero or cold page that a write does not pin, outside the fatal state. Two
+further assertions check that an allocation by another page while the register is held
+leaves a miss register and a write-back slot free in the next cycle.
+
+The 2,048-cycle figure comes from this sum after an unpin. The wake and the first replay
+take a few cycles, and requests accepted earlier are replayed ahead of the reserved page at
+most twice each (before their fill and after it), which is 254 replays, plus one bubble per
+fill and one cleaning bubble in 16, about 420 cycles. The reserved page's read waits for up
+to two write-backs of its own entry (a cleaning write-back and the eviction, 2 x 272), is
+issued within 16 cycles and answered within 256, and its fill waits behind at most 15
+others. That is about 1,300 cycles. A reservation made with no pin in the set first waits
+for a pending way's fill or a write-back slot, up to about 850 cycles by the same terms,
+which gives about 2,150 against 4,096.
 
 Each hotness field also holds a written flag, which every host write hit sets (a replay
 that is not counted too, which also dirties the entry) and a fill or a migration commit

@@ -577,35 +577,70 @@ module bic_meta_decide
       i_hot_row[hit_way][WRITTEN_BIT-1:0]) : (!o_hot_write && (o_next_dirty == i_row_dirty)))
   else $error("bic_meta_decide: a lookup that does not count changed the hotness");
 
-  // Once a way of its set has been unpinned, the reservation ends within UNPIN_WAIT_MAX
-  // cycles. The bound rests on timely metadata reads and write-backs, so a wait is not checked
-  // once one of them has been outstanding at the cache's ports for too long.
-  localparam int UNPIN_WAIT_MAX = 1024;
+  // spare miss register and write-back slot of the reserved page
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserve_valid_r && reserve_foreign && i_s2_req && allocate |=> i_mshr_free_ok)
+  else $error("bic_meta_decide: another page took the last free miss register");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserve_valid_r && s2_wb && !(i_s2_req && !reserve_foreign) |=> i_wb_free_ok)
+  else $error("bic_meta_decide: another page took the last free write-back slot");
+
+  // A wait is counted from the first unpin in the set, or from the reservation when no way of
+  // the set was pinned. Replays go oldest first and every wake readies every retry waiter, so
+  // an older request of another page that keeps being refused can hold the reserved page back
+  // while wakes keep coming. Such a refusal, like a late read or write-back, leaves the wait
+  // unchecked.
+  localparam int UNPIN_WAIT_MAX = 2048;
+  localparam int RESERVE_WAIT_MAX = 4096;
 
   logic        blocked_miss;
-  logic        watch_unpinned_r;
+  logic        other_retry;
+  logic        watch_start_quiet;
+  logic        watch_armed_r;
+  logic        watch_quiet_r;
   logic        watch_excused_r;
   int unsigned watch_wait_r;
+  logic        s3_write_r;
 
   assign blocked_miss = is_host_op && !hit && !merge && (eligible == '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_init || !reserve_valid_r) begin
-      watch_unpinned_r <= 1'b0;
+    s3_write_r <= i_op == OP_HOST_WRITE;
+  end
+
+  // a host write to a zero or cold page that takes no pin is parked for a retry as well
+  assign other_retry = s3_req_r && s3_host_op_r && !i_fatal && (s3_page_r != reserve_page_r) &&
+      ((s3_status_r == MC_RETRY) || ((s3_status_r == MC_HIT) && s3_write_r && !i_s3_pin &&
+      ((s3_entry.tier == TIER_ZERO) || (s3_entry.tier == TIER_COLD))));
+
+  assign watch_start_quiet = reserve_take && (pin_eff == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init) begin
+      watch_armed_r <= 1'b0;
+      watch_quiet_r <= 1'b0;
       watch_excused_r <= 1'b0;
       watch_wait_r <= 0;
-    end else if (watch_unpinned_r) begin
+    end else if (!reserve_valid_r) begin
+      watch_armed_r <= watch_start_quiet;
+      watch_quiet_r <= 1'b1;
+      watch_excused_r <= i_memory_late;
+      watch_wait_r <= 0;
+    end else if (watch_armed_r) begin
       watch_wait_r <= watch_wait_r + 1;
-      watch_excused_r <= watch_excused_r || i_memory_late;
+      watch_excused_r <= watch_excused_r || i_memory_late || other_retry;
     end else begin
-      watch_unpinned_r <= i_s2_req && unpin && (s2_set == reserve_page_r[SET_W-1:0]);
-      watch_excused_r  <= i_memory_late;
+      watch_armed_r   <= i_s2_req && unpin && (s2_set == reserve_page_r[SET_W-1:0]);
+      watch_quiet_r   <= 1'b0;
+      watch_excused_r <= i_memory_late || other_retry;
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_unpinned_r && !watch_excused_r && !i_memory_late |-> watch_wait_r <= UNPIN_WAIT_MAX)
-  else $error("bic_meta_decide: reserved page not found %0d cycles after an unpin", watch_wait_r);
+      watch_armed_r && !watch_excused_r && !i_memory_late && !other_retry |->
+      watch_wait_r <= (watch_quiet_r ? RESERVE_WAIT_MAX : UNPIN_WAIT_MAX))
+  else $error("bic_meta_decide: reserved page not found after %0d cycles", watch_wait_r);
 
   miss_blocked_by_pins :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) blocked_miss);
@@ -615,7 +650,14 @@ module bic_meta_decide
 
   refused_page_after_unpin :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      watch_unpinned_r && is_host_op && (i_page == reserve_page_r));
+      watch_armed_r && !watch_quiet_r && is_host_op && (i_page == reserve_page_r));
+
+  reservation_without_pins :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_start_quiet);
+
+  checked_wait_ended :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_armed_r && !watch_excused_r && (reserve_release || reserve_end_fatal));
 `endif
 
 endmodule

@@ -328,15 +328,18 @@ fails and does not fail `make test`.
   pages the model holds cold, because the model does not follow policy migrations.
 - The bounded proof of per-ID order ties the cold read buffer inputs (give-back and late
   allocation) to zero, so they are checked only by simulation assertions.
-- The metadata cache's wait bound for a miss to a set held by migrations (1,024 cycles
-  after an unpin) covers only the page that holds the set's reservation, and only while
-  metadata reads and write-backs are answered within 256 cycles. It is checked under those
-  conditions by a simulation assertion, not proved. Requests to other pages of that set
-  have no bound of their own, and a newer request can take the set ahead of older waiters
-  once the reservation ends. The need for keeping the last miss register and write-back
-  slot for the reserved page is shown only by the unit tests `reserve_spare_mshr` and
-  `reserve_spare_wb`, whose host model queues every newer miss ahead of the replays. The
-  unit bench's slow write-back streams still pass without it.
+- The metadata cache's wait bound for a miss to a set held by migrations (2,048 cycles
+  after an unpin, or 4,096 after a reservation made with no pin in the set) covers only
+  the page that holds the reservation. It holds only while metadata reads and write-backs
+  are answered within 256 cycles and no host request to another page waits for a retry,
+  and the assertion skips every wait in which another page is refused. The figures come
+  from a hand count, not a proof, and the count assumes that an older request's freshly
+  filled entry is not evicted before its replay. A newer request can take the set ahead of
+  older waiters once the reservation ends. The need for keeping the last miss register and
+  write-back slot for the reserved page is shown only by the unit tests `reserve_spare_mshr`
+  and `reserve_spare_wb`. The unit test `reserve_older_waiters` (oldest-first replays) does not
+  reproduce the starvation by older waiters, because the unit testbench cannot give the
+  fourth way's read a longer latency than the others.
 - The reserved page's wait bound cannot be seen at the ports, so only the metadata cache's
   own assertion checks it. `meta_reserve_fatal` and `meta_reserve_slow_wb` check that every
   request completes, the data and the DRAM image after FLUSH.
