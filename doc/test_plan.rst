@@ -1292,6 +1292,13 @@ not marked required are printed as reported.
    * - ``bic_meta_decide.reservation_ended_in_fatal_state``
      - no
      - a host request to the reserved page is answered in the fatal state
+   * - ``bic_meta_decide.reservation_without_pins``
+     - no
+     - a set is reserved while none of its ways is pinned
+   * - ``bic_meta_decide.checked_wait_ended``
+     - no
+     - a reserved page's wait that the wait assertion checks ends with its entry found or
+       its request answered in the fatal state
    * - ``meet_cg.meeting``
      - no
      - in the tests of the meeting cases, each meeting placed as intended: a rejected write
