@@ -531,3 +531,31 @@ Ports and structure
        flops at BC, and outputs are checked against the edge. The layouts of the README
        ran with these budgets.
      - ``make pnr``
+   * - P26
+     - A review of the rows P21 to P23 found that the reserved page's bound can be missed
+       under its own conditions. Older host requests of other pages that are refused again
+       at every wake replay oldest first ahead of the reserved page's request, and with
+       about 100 of them waiting on miss registers the page's entry was estimated to be
+       found some 1,800 cycles after the unpin. A reservation made with no migration in the
+       set had no stated bound and no check.
+     - false assertion, spec gap
+     - The bound after an unpin is 2,048 cycles and a reservation without pins has one of
+       4,096 cycles, both stated only while no host request of another page waits to be
+       retried, beside the two 256-cycle answer conditions. The assertion skips a wait in
+       which another page is refused.
+     - metadata cache unit: ``reserve_older_waiters``, ``reserve_spare_mshr``,
+       ``reserve_spare_wb``; top: ``meta_pinned_set``, ``demote_evict_pressure``,
+       ``meta_reserve_slow_wb``
+   * - P27
+     - The same review found the candidate rules open for a verifier: whether a crossing is
+       compared with the offer register, whether a crossing that meets a full table while a
+       candidate leaves is kept, whether waiting candidates are judged again, whether INIT
+       clears a chosen promotion, and whether the zero cap covers the reset value of
+       ``CAP``. A handshake at the first reset edge was also left open.
+     - spec gap
+     - The specification states each outcome (the crossing in the two cycles around a full
+       table may be ignored, waiting candidates are not judged again, INIT discards the
+       chosen promotion, the zero cap has ``CAP.UNLIMITED`` clear, and a handshake at the
+       first reset edge is dropped).
+     - policy unit: ``full_table``, ``engine_pages``, ``offer_hidden_while_closed``; top:
+       ``policy_cross_many``, ``cap_zero``, ``reset_first_cycle``
