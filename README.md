@@ -10,8 +10,7 @@ The `ID` register reads 0x42494310 (part "BIC", version 1.0). Every feature belo
 `bic_top` and is tested at the top level, and no hang or data corruption is known. The
 release is not signed off, because not every one of the 34 layout rows has passed `make pnr`
 (see Known issues). In synthesis the whole block meets 320 MHz on every path, the reset
-paths included with an estimated reset tree. The gate-level test ran on the netlist of an
-earlier tree (see Measured results).
+paths included with an estimated reset tree, and its netlist passes the gate-level test.
 
 ```
           host AXI4 (512 b)                                     APB4        irq
@@ -153,12 +152,12 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 12 of 34 rows pass, 22 missed (see Layout by unit) | `make pnr` |
-| control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, 152 s | `make gl` |
-| host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles (the same count as the RTL), flops from a random start, Icarus Verilog 13, compiled in 33 minutes and run in 6 on a loaded machine | `make gl` |
+| control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, compiled in 76 s and run in 60 s | `make gl` |
+| host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles, flops from a random start, Icarus Verilog 13, compiled in 27 minutes and run in 3 on a loaded machine | `make gl` |
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
 | elaboration of the four file lists in Yosys: latches, combinational loops, undriven and multiply driven nets, paths from an input to an output of `bic_top` | none | none on the four builds, and no path from an input to an output | `make elab` |
 | Murphi models of the page protocol, checking ownership, data, order and deadlock | pass, each within 5 minutes | messages: pass, 2,100,987 states in 106 s; pipeline: pass, 3,818,786 states in 69 s; each of the four variants with one review fix switched off gives a counterexample | `make model` |
-| planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 35 rows (17 in control logic, 18 in data): 34 killed, none timed out, 1 survived and waived (M36) | `make mutants` |
+| planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 34 rows (17 in control logic, 17 in data): 33 killed, none timed out, 1 survived and waived (M36) | `make mutants` |
 | line coverage of `rtl/`, top-level tests | at least 90% | 96.6% (94.1% to 100% per folder, see Coverage by folder) | `make coverage` |
 | branch coverage of `rtl/`, top-level tests | at least 90% | 97.5% (95.1% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 95 of 95 bins; 13 reported points with 38 of 42 bins | `make coverage` |
@@ -257,9 +256,8 @@ The planted faults were run with `make mutants` on this tree. Rows leave the tab
 when their line is gone, and rows whose line moved follow it. A row is killed only when its
 test fails a check, the cycle watchdog or an assertion. A top-level run stopped by the
 wall-clock limit that `scripts/mutants.sh` sets, or one whose log has no `RESULT` line, is
-counted as timed out with the survivors and fails the target. The last run used
-`MUTANT_JOBS=2` beside `make coverage`, and its longest test run took 163 s (M18,
-800,974 cycles).
+counted as timed out with the survivors and fails the target. The last run was that of
+`.ci/run` on this tree, beside `make coverage`.
 
 ### Coverage by folder
 
