@@ -158,11 +158,11 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | elaboration of the four file lists in Yosys: latches, combinational loops, undriven and multiply driven nets, paths from an input to an output of `bic_top` | none | none on the four builds, and no path from an input to an output | `make elab` |
 | Murphi models of the page protocol, checking ownership, data, order and deadlock | pass, each within 5 minutes | messages: pass, 2,100,987 states in 106 s; pipeline: pass, 3,818,786 states in 69 s; each of the four variants with one review fix switched off gives a counterexample | `make model` |
 | planted faults | 30 one-line faults, half in control logic, each killed, at most two waived | 34 rows (17 in control logic, 17 in data): 33 killed, none timed out, 1 survived and waived (M36) | `make mutants` |
-| line coverage of `rtl/`, top-level tests | at least 90% | 96.6% (94.1% to 100% per folder, see Coverage by folder) | `make coverage` |
-| branch coverage of `rtl/`, top-level tests | at least 90% | 97.5% (95.1% to 100% per folder) | `make coverage` |
-| cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 95 of 95 bins; 13 reported points with 38 of 42 bins | `make coverage` |
-| bounded proofs, allocator to 16 cycles and per-ID order to 9, and the same properties in Verilator | pass | 4 of 4 tasks pass (the allocator proof took 939 s of its 1,800 s limit on a loaded machine), 6 of 6 Verilator runs pass | `make formal` |
-| `.ci/run` on a clean clone, 8 cores, empty HOME | aim of 30 minutes | 27 minutes 0 seconds on an idle machine (545 passed, 1 failed, the listed `perf_hot_large`). That run failed `make mutants` because the line of M21 had moved, and M21 was then moved and run alone (killed by an assertion, 171 s) | `.ci/run` |
+| line coverage of `rtl/`, top-level tests | at least 90% | 96.5% (94.1% to 100% per folder, see Coverage by folder) | `make coverage` |
+| branch coverage of `rtl/`, top-level tests | at least 90% | 97.4% (95.1% to 100% per folder) | `make coverage` |
+| cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 95 of 95 bins; 16 reported points with 41 of 45 bins | `make coverage` |
+| bounded proofs, allocator to 16 cycles and per-ID order to 9, and the same properties in Verilator | pass | 4 of 4 tasks pass (the allocator proof took 623 s of its 1,800 s limit on a loaded machine), 6 of 6 Verilator runs pass | `make formal` |
+| `.ci/run` on a clean clone, 8 cores, empty HOME | aim of 30 minutes | 20 minutes 29 seconds on a machine shared with two layouts and the gate-level test (559 passed, 1 failed, the listed `perf_hot_large`) | `.ci/run` |
 
 The cold read latency counts from the AR handshake to the first R beat. The steady
 decompressor rate counts the 960 bytes of lines 2 to 16 of a block over the cycles from its
@@ -261,21 +261,21 @@ counted as timed out with the survivors and fails the target. The last run was t
 
 ### Coverage by folder
 
-The figures below come from one `make coverage` run on this tree with `COV_JOBS=3`.
+The figures below come from the `make coverage` run of `.ci/run` on this tree.
 
 | folder | line | branch |
 |---|---|---|
 | rtl/alloc | 98.4% (120/122) | 96.2% (227/236) |
-| rtl/common | 100% (116/116) | 100% (358/358) |
+| rtl/common | 100% (108/108) | 100% (330/330) |
 | rtl/csr | 96.1% (122/127) | 95.5% (107/112) |
 | rtl/host | 98.8% (326/330) | 98.1% (457/466) |
 | rtl/lz4dec | 94.9% (131/138) | 98.3% (169/172) |
 | rtl/lz4enc | 99.3% (151/152) | 99.5% (207/208) |
 | rtl/mem | 100% (37/37) | 99.1% (105/106) |
-| rtl/meta | 96.0% (121/126) | 99.3% (143/144) |
+| rtl/meta | 96.1% (122/127) | 99.3% (145/146) |
 | rtl/migrate | 94.1% (681/724) | 95.1% (706/742) |
-| rtl/policy | 100% (89/89) | 100% (84/84) |
-| total | 96.6% (1,894/1,961) | 97.5% (2,563/2,628) |
+| rtl/policy | 100% (62/62) | 98.6% (69/70) |
+| total | 96.5% (1,860/1,927) | 97.4% (2,522/2,588) |
 
 ## Known issues
 
