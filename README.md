@@ -151,7 +151,7 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 12 of 34 rows pass, 22 missed (see Layout by unit) | `make pnr` |
+| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 8 of 34 rows pass, 26 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, compiled in 76 s and run in 60 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles, flops from a random start, Icarus Verilog 13, compiled in 27 minutes and run in 3 on a loaded machine | `make gl` |
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
@@ -193,51 +193,60 @@ unit and compressor are laid out by their sub-units, at the parameters they have
 block, except the hazard table (32 entries), metadata store (256 sets) and candidate
 table (64 entries), which are past 40,000 cells at full size. The ports of every layout
 are timed from the clock pin of one of its flops, because the flops that drive and
-capture them in the neighbouring unit sit at the leaves of the same clock tree.
+capture them in the neighbouring unit sit at the leaves of the same clock tree. Every input
+is held for 30 ps after that edge, below the fastest clock-to-output of the library's flops
+at BC, and every output is checked against the edge itself, so no layout counts on more
+hold margin at its inputs than its neighbours give. Hold is repaired with 30 ps to spare,
+and with up to half the instances of a layout as buffers (`syn/pre_cts.tcl`).
 
 ### Layout by unit
 
-The rows below were laid out by `make pnr` on copies of this tree, four to six at a
-time on the 8 cores with one to three cores each, beside other builds. Rows marked * ran
-before the 30 ps hold margin was added to `syn/config.mk`. A row that misses is listed
-under Known issues.
+The rows below were laid out by `make pnr` on copies of this tree's RTL (a row's unit is
+the same in both), up to nine at a time on the 8 cores beside the whole-block synthesis,
+the gate-level compile and the tests. Every row ran with the port delays of
+`syn/constraint.sdc`. Rows marked * ran with 10 ps of hold margin instead of the 30 ps of
+`syn/config.mk`, which was raised again after the host fetch of the decompressor lost
+20 ps of BC hold in routing. Only the promotion fetch and the copy unit ran with
+`syn/pre_cts.tcl`, and in the other rows hold repair stayed below the flow's buffer limit,
+where the script changes nothing. Four rows were stopped by the machine's 24 GB memory
+limit while several routed at once. A row that misses is listed under Known issues.
 
 | layout | parameters | utilization (%) | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|---|
-| `bic_csr` * | none | 40 | 22,839 | 2,965.2 | 1,168.8 / 1,892.1 | 71.3 / 33.8 | 0 | 0 | pass |
-| `bic_mig_copy` | none | 20 | 5,890 | 1,779.5 | 1,560.3 / 1,729.7 | 34.6 / 9.3 | 0 | 0 | pass (an earlier tree with the same RTL, without the hold margin) |
-| `bic_migrate` * | none | 40 | 20,765 | 2,522.5 | 947.9 / 1,674.4 | 64.6 / 49.9 | 0 | 0 | pass |
-| `bic_mem_port` | none | 10 | | | | | | | not run (missed); an earlier run reached detailed routing with 780.7 ps of setup slack and was stopped |
-| `bic_lz4_dec_fetch_host` | `INPUT_SLOTS=2`, `QUEUE_DEPTH=4`, `PROMO=0` | 20 | 6,272 | 2,424.2 | 1,583.9 / 1,737.9 | 60.7 / 12.1 | 0 | 0 | pass (third run: the first left 6 global routing overflows, the second missed BC hold by 7.4 ps) |
-| `bic_lz4_dec_fetch_promo` * | `INPUT_SLOTS=1`, `QUEUE_DEPTH=4`, `SRC=6`, `PROMO=1` | 20 | 4,641 | 1,636.9 | 1,505.6 / 1,702.9 | 29.6 / 8.0 | 0 | 0 | pass |
-| `bic_lz4_dec_plan` * | `QUEUE_DEPTH=16` | 15 | 7,013 | 812.3 | 160.8 / 1,107.7 | 61.5 / 50.0 | 0 | 0 | pass |
+| `bic_csr` | none | 40 | | | | | | | missed: stopped by the machine's memory limit in detailed routing (passed on an earlier tree under the former port hold budgets) |
+| `bic_mig_copy` | none | 20 | | | | | | | missed: with 10 ps of hold margin, CTS reached the flow's hold buffer limit at -14.1 ps of BC hold slack at the write-data pins of its macros, and with the limit raised (`syn/pre_cts.tcl`) global routing stopped on congestion |
+| `bic_migrate` | none | 40 | | | | | | | missed: stopped by the machine's memory limit at 90% of detailed routing (passed on an earlier tree under the former port hold budgets) |
+| `bic_mem_port` | none | 10 | | | | | | | missed: stopped by the machine's memory limit in detailed routing, at 17 GB |
+| `bic_lz4_dec_fetch_host` * | `INPUT_SLOTS=2`, `QUEUE_DEPTH=4`, `PROMO=0` | 20 | 6,272 | 2,424.2 | 1,583.9 / 1,737.9 | 40.7 / -7.9 | 0 | 0 | missed: BC hold -7.9 ps after routing, with 10 ps of hold margin; the second run, with 30 ps, had not ended when the table was written |
+| `bic_lz4_dec_fetch_promo` * | `INPUT_SLOTS=1`, `QUEUE_DEPTH=4`, `SRC=6`, `PROMO=1` | 20 | 5,794 | 1,720.9 | 1,503.1 / 1,699.5 | 48.3 / 12.8 | 0 | 0 | pass |
+| `bic_lz4_dec_plan` * | `QUEUE_DEPTH=16` | 15 | 7,013 | 812.3 | 160.8 / 1,107.7 | 41.5 / 30.0 | 0 | 0 | pass |
 | `bic_lz4_dec_parse` | none | 40 | | | | | | | not run (missed) |
 | `bic_lz4_dec_runq` | `DEPTH=16` | 40 | | | | | | | not run (missed) |
 | `bic_lz4_dec_out` | none | 40 | | | | | | | not run (missed) |
 | `bic_host_axi_rd` | `ID_W=8` | 40 | | | | | | | not run (missed) |
 | `bic_host_axi_wr` | `ID_W=8` | 40 | | | | | | | not run (missed) |
-| `bic_host_cold` | `LINE_CREDITS=32` | 20 | | | | | | | missed: global routing left 221 overflows at 20% and 468 at 12%, and the routing after repair had not ended after an hour in either run |
-| `bic_hazard_slots` | none | 40 | | | | | | | not run (missed) |
-| `bic_host_pipe_decide` | `DISPATCH_DEPTH=8` | 17 | 4,983 | 634.6 | 1,348.9 / 1,627.4 | 35.6 / 41.7 | 0 | 0 | pass |
-| `bic_host_pipe_load` * | `DISPATCH_DEPTH=8` | 40 | 1,929 | 195.5 | 1,246.8 / 1,608.8 | 111.9 / 63.6 | 0 | 0 | pass |
-| `bic_host_pipe_log` | none | 40 | | | | | | | stopped in global routing (missed) |
-| `bic_meta_decide` * | none | 19 | 4,447 | 466.0 | 941.1 / 1,435.3 | 37.5 / 41.4 | 0 | 0 | pass |
+| `bic_host_cold` | `LINE_CREDITS=32` | 20 | | | | | | | not run (missed); in earlier trees global routing left 221 overflows around its macros at 20% and 468 at 12% |
+| `bic_hazard_slots` | none | 40 | | | | | | | missed: stopped in detailed routing to free memory |
+| `bic_host_pipe_decide` * | `DISPATCH_DEPTH=8` | 17 | 4,983 | 634.6 | 1,348.9 / 1,627.4 | 15.6 / 21.7 | 0 | 0 | pass |
+| `bic_host_pipe_load` * | `DISPATCH_DEPTH=8` | 40 | 1,929 | 195.5 | 1,246.8 / 1,608.8 | 91.9 / 59.7 | 0 | 0 | pass |
+| `bic_host_pipe_log` | none | 40 | | | | | | | not run (missed) |
+| `bic_meta_decide` * | none | 19 | 4,383 | 458.1 | 894.5 / 1,429.8 | 20.8 / 24.0 | 0 | 0 | pass |
 | `bic_meta_fill` | none | 40 | | | | | | | not run (missed) |
-| `bic_meta_mshr` | none | 40 | | | | | | | stopped in detailed routing (missed) |
+| `bic_meta_mshr` | none | 40 | | | | | | | missed: stopped in detailed routing to free memory |
 | `bic_meta_wb` | none | 40 | | | | | | | not run (missed) |
-| `bic_meta_flush` * | none | 40 | 224 | 22.5 | 1,638.9 / 1,767.3 | 72.7 / 51.6 | 0 | 0 | pass |
+| `bic_meta_flush` * | none | 40 | 223 | 22.2 | 1,619.7 / 1,757.6 | 57.7 / 47.1 | 0 | 0 | pass |
 | `bic_alloc_pool` | none | 40 | | | | | | | not run (missed) |
-| `bic_policy_scan` | none | 40 | 4,233 | 509.0 | 1,530.2 / 1,848.7 | 86.7 / 49.7 | 0 | 0 | pass |
-| `bic_lz4_enc_fetch` * | none | 14 | 2,754 | 279.8 | 1,676.2 / 1,785.8 | 50.0 / 45.1 | 0 | 0 | pass |
-| `bic_lz4_enc_buf` | `PORTS=3` | 20 | | | | | | | stopped in detailed routing (missed) |
+| `bic_policy_scan` * | none | 40 | 4,233 | 509.0 | 1,530.2 / 1,848.7 | 66.7 / 47.2 | 0 | 0 | pass |
+| `bic_lz4_enc_fetch` * | none | 14 | 2,754 | 279.8 | 1,676.2 / 1,785.8 | 30.0 / 30.0 | 0 | 0 | pass |
+| `bic_lz4_enc_buf` | `PORTS=3` | 20 | | | | | | | missed: stopped in placement to free memory |
 | `bic_lz4_enc_hash` | none | 40 | | | | | | | not run (missed) |
 | `bic_lz4_enc_match` | none | 40 | | | | | | | not run (missed) |
 | `bic_lz4_enc_emit` | none | 40 | | | | | | | not run (missed) |
 | `bic_lz4_enc_stage` | none | 20 | | | | | | | not run (missed) |
-| `bic_lz4_enc_seqq` | none | 40 | | | | | | | stopped in detailed routing (missed) |
+| `bic_lz4_enc_seqq` | none | 40 | | | | | | | not run (missed) |
 | `bic_hazard_table` | `ENTRIES=32` | 40 | | | | | | | not run (missed) |
 | `bic_meta_store` | `SETS=256` | 20 | | | | | | | not run (missed) |
-| `bic_policy_cand` | `ENTRIES=64` | 40 | | | | | | | stopped in detailed routing after 55 minutes (missed) |
+| `bic_policy_cand` | `ENTRIES=64` | 40 | | | | | | | missed: the first run was stopped by the machine's memory limit in detailed routing; the second had not ended when the table was written |
 
 `make gl` builds a C program from the reference model, the corpus generator and liblz4
 that writes the DRAM image, register script, host bursts and expected data of one test,
@@ -282,18 +291,22 @@ The figures below come from the `make coverage` run of `.ci/run` on this tree.
 The list below and `dv/tests/known_issues.txt` agree. That file names the one test that
 fails and does not fail `make test`.
 
-- Layout: 12 of the 34 rows of `syn/pnr_units.txt` have passed `make pnr` (see Layout by
-  unit). `bic_host_cold` missed in two runs, because global routing left 221 overflows
-  around its eleven macros at 20% utilization and 468 at 12%, and the routing after repair
-  had not ended after an hour in either. Five rows were stopped unfinished and 16 were not
-  run, among them the memory port, the host read and write engines, the compressor's hash
-  stage and the hazard table and metadata store at a reduced count, because each large row takes about an hour on this
-  machine and the time for layout ran out. Nine of the passing rows ran without the 30 ps
-  hold margin of `syn/config.mk`, and the lowest BC hold slack of a passing row is 8.0 ps
-  (`bic_lz4_dec_fetch_promo`). The decompressor's executor `bic_lz4_dec_exec` (48,717
-  cells) has no row, because it is past 40,000 cells and its lanes and history banks are
-  set by the 16-byte window rather than by a count. A layout by sub-units leaves out the
-  logic of each parent module around them.
+- Layout: 8 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
+  hold budgets (see Layout by unit). The copy unit missed twice, because the write-data
+  pins of its macros, fed straight from its ports and holding for 50 ps, first took more
+  hold buffers than the flow allows (-14.1 ps of BC hold left) and then, with the limit
+  raised, left global routing congested. The host fetch of the decompressor missed BC
+  hold by 7.9 ps after routing with 10 ps of hold margin, and its second run, with 30 ps,
+  had not ended when this list was written. The register block, migration engine and
+  memory port, and the first run of the candidate table, were stopped by the machine's 24
+  GB memory limit in detailed routing while several rows routed at once (the memory
+  port's router alone reached 17 GB), and three rows were stopped to free memory. The
+  other 17 rows were not run, because each large row takes about an hour on this machine.
+  Eight of the passing rows ran with 10 ps of hold margin instead of 30 ps. The
+  decompressor's executor `bic_lz4_dec_exec` (48,717 cells) has no row, because it is
+  past 40,000 cells and its lanes and history banks are set by the 16-byte window rather
+  than by a count. A layout by sub-units leaves out the logic of each parent module
+  around them.
 - The gate-level traffic run uses a two-state flop model that starts at random values
   instead of the library's flop model, because three-valued simulation keeps a flop whose
   synthesized reset reads the flop itself unknown through reset. Only the reset check runs
