@@ -398,4 +398,4 @@ fails and does not fail `make test`.
 - The range of the host ID width `ID_W` is not specified, and error records keep 16 ID
   bits. The block does not refuse `CTRL.ENABLE` after a layout register is written without
   a new INIT, which the specification makes a software error.
-- The RTL is about 21,000 lines, against a size guide of 8,000 to 9,500.
+- The RTL is about 20,800 lines, against a size guide of 8,000 to 9,500.
