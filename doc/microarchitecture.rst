@@ -1194,15 +1194,17 @@ flow's synthesis of each module alone.
      - 20
    * - ``bic_policy_cand``
      - ``ENTRIES=64``
-     - 21,168
+     - 12,381
      - 99
-     - 2,993
+     - 1,848
      - 40
 
 Four sub-units are past 40,000 cells. Three of them have a count parameter whose default is
 the size in the block, so they can be laid out at a reduced count. The cells are those of
 ``make synth`` of the module alone with ``SYNTH_HIERARCHICAL=1``, at the default and at the
-reduced count, and differ by up to 4 % from the cells given elsewhere in this section. The
+reduced count, and differ by up to 4 % from the cells given elsewhere in this section.
+The candidate table's default figure is that of its instance in the synthesis of the policy
+unit. The
 RAM wrappers place a RAM below 4,096 bits in flops, which limits how far a count can
 usefully be reduced. At 32 entries the two field copies of the hazard table are flops (about
 8,650 cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
@@ -1231,9 +1233,9 @@ usefully be reduced. At 32 entries the two field copies of the hazard table are 
    * - ``bic_policy_cand``
      - policy unit
      - ``ENTRIES`` (256)
-     - 77,628
+     - 49,256
      - 64
-     - 21,168
+     - 12,381
 
 Each count must be a power of two. The hazard table needs at least 16 entries, so that an
 entry index holds a miss or slot number. The tags of the metadata store keep the widths of

@@ -151,7 +151,7 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 8 of 34 rows pass, 26 missed (see Layout by unit) | `make pnr` |
+| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 9 of 34 rows pass, 25 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, compiled in 76 s and run in 60 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles, flops from a random start, Icarus Verilog 13, compiled in 27 minutes and run in 3 on a loaded machine | `make gl` |
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
@@ -246,7 +246,7 @@ limit while several routed at once. A row that misses is listed under Known issu
 | `bic_lz4_enc_seqq` | none | 40 | | | | | | | not run (missed) |
 | `bic_hazard_table` | `ENTRIES=32` | 40 | | | | | | | not run (missed) |
 | `bic_meta_store` | `SETS=256` | 20 | | | | | | | not run (missed) |
-| `bic_policy_cand` | `ENTRIES=64` | 40 | | | | | | | missed: the first run was stopped by the machine's memory limit in detailed routing; the second had not ended when the table was written |
+| `bic_policy_cand` * | `ENTRIES=64` | 40 | 12,614 | 1,890.6 | 1,877.0 / 2,224.3 | 70.3 / 46.9 | 0 | 0 | pass (second run: the first was stopped by the machine's memory limit in detailed routing) |
 
 `make gl` builds a C program from the reference model, the corpus generator and liblz4
 that writes the DRAM image, register script, host bursts and expected data of one test,
@@ -291,22 +291,22 @@ The figures below come from the `make coverage` run of `.ci/run` on this tree.
 The list below and `dv/tests/known_issues.txt` agree. That file names the one test that
 fails and does not fail `make test`.
 
-- Layout: 8 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
+- Layout: 9 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
   hold budgets (see Layout by unit). The copy unit missed twice, because the write-data
   pins of its macros, fed straight from its ports and holding for 50 ps, first took more
   hold buffers than the flow allows (-14.1 ps of BC hold left) and then, with the limit
   raised, left global routing congested. The host fetch of the decompressor missed BC
   hold by 7.9 ps after routing with 10 ps of hold margin, and its second run, with 30 ps,
   had not ended when this list was written. The register block, migration engine and
-  memory port, and the first run of the candidate table, were stopped by the machine's 24
-  GB memory limit in detailed routing while several rows routed at once (the memory
-  port's router alone reached 17 GB), and three rows were stopped to free memory. The
-  other 17 rows were not run, because each large row takes about an hour on this machine.
-  Eight of the passing rows ran with 10 ps of hold margin instead of 30 ps. The
-  decompressor's executor `bic_lz4_dec_exec` (48,717 cells) has no row, because it is
-  past 40,000 cells and its lanes and history banks are set by the 16-byte window rather
-  than by a count. A layout by sub-units leaves out the logic of each parent module
-  around them.
+  memory port, and the first run of the candidate table (which passed in its second),
+  were stopped by the machine's 24 GB memory limit in detailed routing while several rows
+  routed at once (the memory port's router alone reached 17 GB), and three rows were
+  stopped to free memory. The other 17 rows were not run, because each large row takes
+  about an hour on this machine. Nine of the passing rows ran with 10 ps of hold margin
+  instead of 30 ps. The decompressor's executor `bic_lz4_dec_exec` (48,717 cells) has no
+  row, because it is past 40,000 cells and its lanes and history banks are set by the
+  16-byte window rather than by a count. A layout by sub-units leaves out the logic of
+  each parent module around them.
 - The gate-level traffic run uses a two-state flop model that starts at random values
   instead of the library's flop model, because three-valued simulation keeps a flop whose
   synthesized reset reads the flop itself unknown through reset. Only the reset check runs
