@@ -151,7 +151,7 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 9 of 34 rows pass, 25 missed (see Layout by unit) | `make pnr` |
+| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 10 of 34 rows pass, 24 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, compiled in 76 s and run in 60 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles, flops from a random start, Icarus Verilog 13, compiled in 27 minutes and run in 3 on a loaded machine | `make gl` |
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
@@ -206,8 +206,8 @@ the same in both), up to nine at a time on the 8 cores beside the whole-block sy
 the gate-level compile and the tests. Every row ran with the port delays of
 `syn/constraint.sdc`. Rows marked * ran with 10 ps of hold margin instead of the 30 ps of
 `syn/config.mk`, which was raised again after the host fetch of the decompressor lost
-20 ps of BC hold in routing. Only the promotion fetch and the copy unit ran with
-`syn/pre_cts.tcl`, and in the other rows hold repair stayed below the flow's buffer limit,
+20 ps of BC hold in routing. Only the two decompressor fetch rows and the copy unit ran
+with `syn/pre_cts.tcl`, and in the other rows hold repair stayed below the flow's buffer limit,
 where the script changes nothing. Four rows were stopped by the machine's 24 GB memory
 limit while several routed at once. A row that misses is listed under Known issues.
 
@@ -217,7 +217,7 @@ limit while several routed at once. A row that misses is listed under Known issu
 | `bic_mig_copy` | none | 20 | | | | | | | missed: with 10 ps of hold margin, CTS reached the flow's hold buffer limit at -14.1 ps of BC hold slack at the write-data pins of its macros, and with the limit raised (`syn/pre_cts.tcl`) global routing stopped on congestion |
 | `bic_migrate` | none | 40 | | | | | | | missed: stopped by the machine's memory limit at 90% of detailed routing (passed on an earlier tree under the former port hold budgets) |
 | `bic_mem_port` | none | 10 | | | | | | | missed: stopped by the machine's memory limit in detailed routing, at 17 GB |
-| `bic_lz4_dec_fetch_host` * | `INPUT_SLOTS=2`, `QUEUE_DEPTH=4`, `PROMO=0` | 20 | 6,272 | 2,424.2 | 1,583.9 / 1,737.9 | 40.7 / -7.9 | 0 | 0 | missed: BC hold -7.9 ps after routing, with 10 ps of hold margin; the second run, with 30 ps, had not ended when the table was written |
+| `bic_lz4_dec_fetch_host` | `INPUT_SLOTS=2`, `QUEUE_DEPTH=4`, `PROMO=0` | 20 | 6,976 | 2,474.8 | 1,623.7 / 1,757.1 | 69.2 / 27.6 | 0 | 0 | pass (second run: the first, with 10 ps of hold margin, missed BC hold by 7.9 ps after routing) |
 | `bic_lz4_dec_fetch_promo` * | `INPUT_SLOTS=1`, `QUEUE_DEPTH=4`, `SRC=6`, `PROMO=1` | 20 | 5,794 | 1,720.9 | 1,503.1 / 1,699.5 | 48.3 / 12.8 | 0 | 0 | pass |
 | `bic_lz4_dec_plan` * | `QUEUE_DEPTH=16` | 15 | 7,013 | 812.3 | 160.8 / 1,107.7 | 41.5 / 30.0 | 0 | 0 | pass |
 | `bic_lz4_dec_parse` | none | 40 | | | | | | | not run (missed) |
@@ -291,15 +291,13 @@ The figures below come from the `make coverage` run of `.ci/run` on this tree.
 The list below and `dv/tests/known_issues.txt` agree. That file names the one test that
 fails and does not fail `make test`.
 
-- Layout: 9 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
+- Layout: 10 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
   hold budgets (see Layout by unit). The copy unit missed twice, because the write-data
   pins of its macros, fed straight from its ports and holding for 50 ps, first took more
   hold buffers than the flow allows (-14.1 ps of BC hold left) and then, with the limit
-  raised, left global routing congested. The host fetch of the decompressor missed BC
-  hold by 7.9 ps after routing with 10 ps of hold margin, and its second run, with 30 ps,
-  had not ended when this list was written. The register block, migration engine and
-  memory port, and the first run of the candidate table (which passed in its second),
-  were stopped by the machine's 24 GB memory limit in detailed routing while several rows
+  raised, left global routing congested. The register block, migration engine and memory
+  port, and the first run of the candidate table (which passed in its second), were
+  stopped by the machine's 24 GB memory limit in detailed routing while several rows
   routed at once (the memory port's router alone reached 17 GB), and three rows were
   stopped to free memory. The other 17 rows were not run, because each large row takes
   about an hour on this machine. Nine of the passing rows ran with 10 ps of hold margin
