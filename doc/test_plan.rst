@@ -95,7 +95,7 @@ Top-level tests
        model, the image check after FLUSH passes, every line reads back, and the longest
        metadata read answer must be at most 256 cycles). The reservation of a set is not
        seen at the ports, so these two tests check completion, responses, data and the DRAM
-       image, and the bound of 1,024 cycles on the reserved page is left to the design's own
+       image, and the bound of 2,048 cycles on the reserved page is left to the design's own
        assertion.
    * - memory port classes
      - ``cap_zero``, ``cap_unlimited``
