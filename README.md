@@ -151,7 +151,7 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 10 of 34 rows pass, 24 missed (see Layout by unit) | `make pnr` |
+| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 11 of 34 rows pass, 23 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, compiled in 76 s and run in 60 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles, flops from a random start, Icarus Verilog 13, compiled in 27 minutes and run in 3 on a loaded machine | `make gl` |
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
@@ -206,10 +206,10 @@ the same in both), up to nine at a time on the 8 cores beside the whole-block sy
 the gate-level compile and the tests. Every row ran with the port delays of
 `syn/constraint.sdc`. Rows marked * ran with 10 ps of hold margin instead of the 30 ps of
 `syn/config.mk`, which was raised again after the host fetch of the decompressor lost
-20 ps of BC hold in routing. Only the two decompressor fetch rows and the copy unit ran
-with `syn/pre_cts.tcl`, and in the other rows hold repair stayed below the flow's buffer limit,
-where the script changes nothing. Four rows were stopped by the machine's 24 GB memory
-limit while several routed at once. A row that misses is listed under Known issues.
+20 ps of BC hold in routing. The two decompressor fetch rows, the copy unit and the
+metadata miss registers ran with `syn/pre_cts.tcl`, and in the other rows hold repair
+stayed below the flow's buffer limit, where the script changes nothing. Four runs were
+stopped by the machine's 24 GB memory limit while several rows routed at once. A row that misses is listed under Known issues.
 
 | layout | parameters | utilization (%) | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -232,7 +232,7 @@ limit while several routed at once. A row that misses is listed under Known issu
 | `bic_host_pipe_log` | none | 40 | | | | | | | not run (missed) |
 | `bic_meta_decide` * | none | 19 | 4,383 | 458.1 | 894.5 / 1,429.8 | 20.8 / 24.0 | 0 | 0 | pass |
 | `bic_meta_fill` | none | 40 | | | | | | | not run (missed) |
-| `bic_meta_mshr` | none | 40 | | | | | | | missed: stopped in detailed routing to free memory |
+| `bic_meta_mshr` | none | 40 | 6,437 | 835.1 | 1,155.7 / 1,516.6 | 56.7 / 42.5 | 0 | 0 | pass (second run: the first was stopped in detailed routing to free memory) |
 | `bic_meta_wb` | none | 40 | | | | | | | not run (missed) |
 | `bic_meta_flush` * | none | 40 | 223 | 22.2 | 1,619.7 / 1,757.6 | 57.7 / 47.1 | 0 | 0 | pass |
 | `bic_alloc_pool` | none | 40 | | | | | | | not run (missed) |
@@ -291,14 +291,14 @@ The figures below come from the `make coverage` run of `.ci/run` on this tree.
 The list below and `dv/tests/known_issues.txt` agree. That file names the one test that
 fails and does not fail `make test`.
 
-- Layout: 10 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
+- Layout: 11 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
   hold budgets (see Layout by unit). The copy unit missed twice, because the write-data
   pins of its macros, fed straight from its ports and holding for 50 ps, first took more
   hold buffers than the flow allows (-14.1 ps of BC hold left) and then, with the limit
   raised, left global routing congested. The register block, migration engine and memory
   port, and the first run of the candidate table (which passed in its second), were
   stopped by the machine's 24 GB memory limit in detailed routing while several rows
-  routed at once (the memory port's router alone reached 17 GB), and three rows were
+  routed at once (the memory port's router alone reached 17 GB), and two rows were
   stopped to free memory. The other 17 rows were not run, because each large row takes
   about an hour on this machine. Nine of the passing rows ran with 10 ps of hold margin
   instead of 30 ps. The decompressor's executor `bic_lz4_dec_exec` (48,717 cells) has no
