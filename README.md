@@ -151,7 +151,7 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | compressor input rate per 1 KB block during demotions at the top level | 8 B per cycle | 8.00 | `make test` (demote_enc_rate) |
 | setup slack at 320 MHz, slow corner, before placement | at least 0 | +462.4 ps, 785,657 cells, 136,541 um2; every unit has at least 300 ps | `make synth SYNTH_HIERARCHICAL=1` |
 | the same, paths from the reset port with the estimated reset tree | at least 0 | +1,162.7 ps | `make synth SYNTH_HIERARCHICAL=1` |
-| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 11 of 34 rows pass, 23 missed (see Layout by unit) | `make pnr` |
+| layout of each row of `syn/pnr_units.txt`, routed, at 320 MHz | no DRC, no unrouted net, setup and hold slack at least 0 at WC and BC | 13 of 34 rows pass, 21 missed (see Layout by unit) | `make pnr` |
 | control outputs of the synthesized netlist from every flop and RAM bit unknown, in and after reset | all known | all known (16 cycles in reset and 67 after it), Icarus Verilog 13, compiled in 76 s and run in 60 s | `make gl` |
 | host traffic on the synthesized netlist against the reference model and liblz4: hot writes and reads, a zero-page read and fill, a cold read of each block of a liblz4 page | pass | pass, 16 operations and 105 beats checked in 1,551 cycles, flops from a random start, Icarus Verilog 13, compiled in 27 minutes and run in 3 on a loaded machine | `make gl` |
 | Verilator `-Wall` and slang lint of the four file lists, simulation and synthesis views | 0 errors, 0 warnings, every waiver with a reason | 0 errors, 0 warnings in Verilator and in slang on each of the eight builds | `make lint` |
@@ -204,12 +204,13 @@ and with up to half the instances of a layout as buffers (`syn/pre_cts.tcl`).
 The rows below were laid out by `make pnr` on copies of this tree's RTL (a row's unit is
 the same in both), up to nine at a time on the 8 cores beside the whole-block synthesis,
 the gate-level compile and the tests. Every row ran with the port delays of
-`syn/constraint.sdc`. Rows marked * ran with 10 ps of hold margin instead of the 30 ps of
-`syn/config.mk`, which was raised again after the host fetch of the decompressor lost
-20 ps of BC hold in routing. The two decompressor fetch rows, the copy unit and the
-metadata miss registers ran with `syn/pre_cts.tcl`, and in the other rows hold repair
-stayed below the flow's buffer limit, where the script changes nothing. Four runs were
-stopped by the machine's 24 GB memory limit while several rows routed at once. A row that misses is listed under Known issues.
+`syn/constraint.sdc`. Rows marked * passed with 10 ps of hold margin instead of the 30 ps
+of `syn/config.mk`, which was raised again after the host fetch of the decompressor lost
+20 ps of BC hold in routing. Except the promotion fetch, they ran without
+`syn/pre_cts.tcl`, whose higher buffer limit their hold repair did not reach. The other
+passing rows ran with `syn/config.mk` as it stands. The runs that missed had 10 ps of hold
+margin, and only the copy unit's second run had `syn/pre_cts.tcl`. Four runs were stopped
+by the machine's 24 GB memory limit while several rows routed at once. A row that misses is listed under Known issues.
 
 | layout | parameters | utilization (%) | cells | area (um2) | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -222,11 +223,11 @@ stopped by the machine's 24 GB memory limit while several rows routed at once. A
 | `bic_lz4_dec_plan` * | `QUEUE_DEPTH=16` | 15 | 7,013 | 812.3 | 160.8 / 1,107.7 | 41.5 / 30.0 | 0 | 0 | pass |
 | `bic_lz4_dec_parse` | none | 40 | | | | | | | not run (missed) |
 | `bic_lz4_dec_runq` | `DEPTH=16` | 40 | | | | | | | not run (missed) |
-| `bic_lz4_dec_out` | none | 40 | | | | | | | not run (missed) |
+| `bic_lz4_dec_out` | none | 40 | 10,000 | 1,330.4 | 1,372.7 / 1,621.5 | 44.4 / 37.7 | 0 | 0 | pass |
 | `bic_host_axi_rd` | `ID_W=8` | 40 | | | | | | | not run (missed) |
 | `bic_host_axi_wr` | `ID_W=8` | 40 | | | | | | | not run (missed) |
 | `bic_host_cold` | `LINE_CREDITS=32` | 20 | | | | | | | not run (missed); in earlier trees global routing left 221 overflows around its macros at 20% and 468 at 12% |
-| `bic_hazard_slots` | none | 40 | | | | | | | missed: stopped in detailed routing to free memory |
+| `bic_hazard_slots` | none | 40 | 8,720 | 1,204.8 | 1,553.5 / 1,723.2 | 75.0 / 48.7 | 0 | 0 | pass (second run: the first was stopped in detailed routing to free memory) |
 | `bic_host_pipe_decide` * | `DISPATCH_DEPTH=8` | 17 | 4,983 | 634.6 | 1,348.9 / 1,627.4 | 15.6 / 21.7 | 0 | 0 | pass |
 | `bic_host_pipe_load` * | `DISPATCH_DEPTH=8` | 40 | 1,929 | 195.5 | 1,246.8 / 1,608.8 | 91.9 / 59.7 | 0 | 0 | pass |
 | `bic_host_pipe_log` | none | 40 | | | | | | | not run (missed) |
@@ -291,20 +292,20 @@ The figures below come from the `make coverage` run of `.ci/run` on this tree.
 The list below and `dv/tests/known_issues.txt` agree. That file names the one test that
 fails and does not fail `make test`.
 
-- Layout: 11 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
+- Layout: 13 of the 34 rows of `syn/pnr_units.txt` pass `make pnr` with this tree's port
   hold budgets (see Layout by unit). The copy unit missed twice, because the write-data
   pins of its macros, fed straight from its ports and holding for 50 ps, first took more
   hold buffers than the flow allows (-14.1 ps of BC hold left) and then, with the limit
   raised, left global routing congested. The register block, migration engine and memory
   port, and the first run of the candidate table (which passed in its second), were
   stopped by the machine's 24 GB memory limit in detailed routing while several rows
-  routed at once (the memory port's router alone reached 17 GB), and two rows were
-  stopped to free memory. The other 17 rows were not run, because each large row takes
-  about an hour on this machine. Nine of the passing rows ran with 10 ps of hold margin
-  instead of 30 ps. The decompressor's executor `bic_lz4_dec_exec` (48,717 cells) has no
-  row, because it is past 40,000 cells and its lanes and history banks are set by the
-  16-byte window rather than by a count. A layout by sub-units leaves out the logic of
-  each parent module around them.
+  routed at once (the memory port's router alone reached 17 GB), and the compressor's
+  block buffer was stopped in placement to free memory. The other 16 rows were not run,
+  because each large row takes about an hour on this machine. Nine of the passing rows
+  ran with 10 ps of hold margin instead of 30 ps. The decompressor's executor
+  `bic_lz4_dec_exec` (48,717 cells) has no row, because it is past 40,000 cells and its
+  lanes and history banks are set by the 16-byte window rather than by a count. A layout
+  by sub-units leaves out the logic of each parent module around them.
 - The gate-level traffic run uses a two-state flop model that starts at random values
   instead of the library's flop model, because three-valued simulation keeps a flop whose
   synthesized reset reads the flop itself unknown through reset. Only the reset check runs
