@@ -528,8 +528,8 @@ Ports and structure
        credited with up to 18 ps of hold margin that no layout provided.
      - hold budget
      - Inputs are given 30 ps, below the 32 ps fastest clock-to-output of the library's
-       flops at BC, and outputs are checked against the edge. The layouts of the README
-       ran with these budgets.
+       flops at BC, and outputs are checked against the edge. The layouts in Butternut-IMC,
+       section Layout by unit, ran with these budgets.
      - ``make pnr``
    * - P26
      - A review of the rows P21 to P23 found that the reserved page's bound can be missed
@@ -543,9 +543,13 @@ Ports and structure
        4,096 cycles, both stated only while no host request of another page waits to be
        retried, beside the two 256-cycle answer conditions. The assertion skips a wait in
        which another page is refused.
-     - metadata cache unit: ``reserve_older_waiters``, ``reserve_spare_mshr``,
-       ``reserve_spare_wb``; top: ``meta_pinned_set``, ``demote_evict_pressure``,
-       ``meta_reserve_slow_wb``
+     - metadata cache unit: ``reserve_older_waiters`` (125 older requests of other sets
+       are replayed oldest first ahead of the reserved page at every wake, and the test
+       checks only that the page's entry is found after the unpin and prints the wait),
+       ``reserve_spare_mshr``, ``reserve_spare_wb``; top: ``meta_pinned_set``,
+       ``demote_evict_pressure``, ``meta_reserve_slow_wb``. No test reproduces the
+       starvation by older waiters, and the specification states the condition that rules
+       it out instead.
    * - P27
      - The same review found the candidate rules open for a verifier: whether a crossing is
        compared with the offer register, whether a crossing that meets a full table while a

@@ -443,13 +443,15 @@ or above ``THRESH.PROMOTE``. Up to 256 candidates wait in the order of those acc
 their promotion is chosen. Such an access is kept at any rate of accesses, and is ignored
 only when its page is already waiting, when the page's policy promotion has been chosen and
 has not ended, or when 256 candidates are waiting. A candidate whose page is hot or under
-another migration when it is chosen is dropped by the migration engine. A crossing that
-meets a full table within two cycles of another crossing of its page may be ignored
-although a candidate left in between. A page whose policy promotion is refused or dropped
-therefore becomes a candidate again only at a later access. A waiting candidate is not
-judged again, so it is promoted even when its ``HOT`` has decayed or ``THRESH.PROMOTE`` has
-been raised since it crossed. INIT discards every candidate and the promotion chosen but
-not yet taken by the migration engine.
+another migration when it is chosen is dropped by the migration engine. It is also dropped
+when its promotion would pass the pin limits of its metadata set or the set is reserved for
+another page (see Metadata sets under migration). A crossing that meets a full table within
+two cycles of another crossing of its page may be ignored although a candidate left in
+between. A page whose policy promotion is refused or dropped therefore becomes a candidate
+again only at a later access. A waiting candidate is not judged again, so it is promoted
+even when its ``HOT`` has decayed or ``THRESH.PROMOTE`` has been raised since it crossed.
+INIT discards every candidate and the promotion chosen but not yet taken by the migration
+engine.
 
 Policy promotions are started while ``CTRL.ENABLE`` is set, the block is not in the fatal
 state, the cap is not zero and more frames are free than both ``FRAME_RESERVE`` and

@@ -561,13 +561,13 @@ corner (``RESET_TREE_DELAY`` and ``RESET_TREE_SLEW`` in ``syn/config.mk``), adde
 reset port as data with the same input delay and builds its own tree after placement, so
 the distribution of the reset between layouts is covered only by this estimate.
 
-The estimate assumes a tree to every one of the 91,591 flops of the block, on a die of about
-590 um a side (140,121 um2 of cells at 40 % utilization). Its longest branch runs about
-890 um, from a port in the middle of one edge to a far corner. Repeated every 100 um with
+The estimate assumes a tree to every one of the 87,760 flops of the block, on a die of about
+585 um a side (136,541 um2 of cells at 40 % utilization). Its longest branch runs about
+880 um, from a port in the middle of one edge to a far corner. Repeated every 100 um with
 ``BUFx12f_ASAP7_75t_R``, a segment takes about 51 ps in the buffer and 26 ps in the wire,
-with the platform's signal wire RC of 32 ohm and 0.17 fF per um. That gives about 690 ps for
+with the platform's signal wire RC of 32 ohm and 0.17 fF per um. That gives about 680 ps for
 the branch. Three levels of ``BUFx4f_ASAP7_75t_R`` with a fanout of 10 near the flops add
-about 52 ps each. The sum of about 850 ps is rounded up to 900 ps. A buffer of the last
+about 52 ps each. The sum of about 840 ps is rounded up to 900 ps. A buffer of the last
 level, driving ten gates and 30 um of wire, gives about 46 ps of slew, rounded up to 50 ps.
 The buffers that abc already placed on the reset are timed on top of the estimate.
 
@@ -955,12 +955,10 @@ The input and output delays are given from the clock pin of one flop of the layo
 (``-reference_pin``), because the flops that drive and capture the ports in the neighbouring
 unit sit at the leaves of the same clock tree. Before CTS the clock is ideal and the ports
 see the clock edge. Timed against the bare edge after CTS, an input that goes straight to a
-flop or macro pin misses hold by the whole insertion delay of the tree. This stopped the
-copy unit in CTS, because the write data of its promotion buffer comes straight from
-``i_dec_line`` and the macros have a hold time of 50 ps. Their write clock arrives 105 ps
-(BC) and 165 ps (WC) after the edge at 40 % utilization and 258 ps (WC) at 20 %, and hold
-repair reached the flow's buffer limit at 1,012 buffers with -102.8 ps left. With the
-ports referred to a flop, CTS of the copy unit inserts 229 hold buffers and meets hold.
+flop or macro pin misses hold by the whole insertion delay of the tree. The write data of
+the copy unit's promotion buffer comes straight from ``i_dec_line``, and the macros have a
+hold time of 50 ps, more than the minimum delay of an input, so these pins need hold
+buffers in layout (see Butternut-IMC, Known issues).
 
 Global routing may leave a few overflows to the detailed router, whose DRC count decides
 the layout, and hold is repaired with 30 ps to spare, because routing took up to 20 ps of BC hold
@@ -1515,16 +1513,16 @@ window. The planner that preceded the present one gave 12.30 and 13.62 bytes per
 the same blocks (block and steady rate), and equal figures on every other row.
 
 The decompressor synthesized alone (``make synth BIC_FILE_LIST=rtl/lz4dec.f
-DESIGN_NAME=bic_lz4_dec SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
-left out) has 179,199 cells, 12,767 flops and 52 macros, and its worst setup slack is
-+641.5 ps with no failing path. The worst path starts at a parser's input position, runs
-through the view of the input and the checks of up to four sequences, and ends at the
-entries of that context's run queue. The table gives the parts as the target prints them,
-with the worst slack at their flops and macros. The planner's own loop, from one run
-queue's read position through the planner to the other's, was read from the same netlist
-in OpenSTA outside the make targets and has +1,147.4 ps. The unit's ports are timed at
-625 ps from the clock edge, so a path that enters from another unit is only known from a
-synthesis of the whole block.
+DESIGN_NAME=bic_lz4_dec SYNTH_HIERARCHICAL=1``, slow corner before placement) on an earlier
+tree whose timing left the reset paths out had 179,199 cells, 12,767 flops and 52 macros,
+and its worst setup slack was +641.5 ps with no failing path. The worst path starts at a
+parser's input position, runs through the view of the input and the checks of up to four
+sequences, and ends at the entries of that context's run queue. The table gives the parts
+as the target prints them, with the worst slack at their flops and macros. The planner's
+own loop, from one run queue's read position through the planner to the other's, was read
+from the same netlist in OpenSTA outside the make targets and had +1,147.4 ps. The unit's
+ports are timed at 625 ps from the clock edge, so a path that enters from another unit is
+only known from a synthesis of the whole block.
 
 .. list-table::
    :header-rows: 1
@@ -1657,12 +1655,12 @@ window read for the first record, so the stage takes as many sequences per cycle
 matcher pushes per word.
 
 The compressor synthesized alone (``make synth BIC_FILE_LIST=rtl/lz4enc.f
-DESIGN_NAME=bic_lz4_enc SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
-left out) has 95,491 cells, 6,008 flops and 52 macros. Its worst setup slack is
-+1,027.0 ps, on the path from ``i_rd_info`` through the fetch unit's beat match to the
-input beat bit of ``o_stat``, which has no register. Every part has at least +1,607.8 ps
-at its flops and macros. The worst path between flops, read from the same netlist in
-OpenSTA outside the make targets, has +1,778.2 ps in the sequence queue.
+DESIGN_NAME=bic_lz4_enc SYNTH_HIERARCHICAL=1``, slow corner before placement) on an earlier
+tree whose timing left the reset paths out had 95,491 cells, 6,008 flops and 52 macros. Its
+worst setup slack was +1,027.0 ps, on the path from ``i_rd_info`` through the fetch unit's
+beat match to the input beat bit of ``o_stat``, which has no register. Every part had at
+least +1,607.8 ps at its flops and macros. The worst path between flops, read from the same
+netlist in OpenSTA outside the make targets, had +1,778.2 ps in the sequence queue.
 
 Hotness and policy
 ~~~~~~~~~~~~~~~~~~
@@ -1695,10 +1693,10 @@ memory port when the cap drops to zero is sent in the host class, so it cannot w
 forever.
 
 The policy unit synthesized alone (``make synth BIC_FILE_LIST=rtl/policy.f
-DESIGN_NAME=bic_policy SYNTH_HIERARCHICAL=1``, slow corner before placement, reset paths
-left out) has 53,708 cells and 7,675 flops. Its worst setup slack is +1,246.4 ps, on the
-path from the configuration input through the promotion gate to ``o_promo_valid``. The
-candidate table has +1,504.5 ps at its flops and the scanner +1,706.8 ps. The worst path
-between flops, read from the same netlist in OpenSTA outside the make targets, has
-+2,251.5 ps in the scanner, and the worst in the candidate table has +2,442.7 ps, from the
-registered hint through the page compare.
+DESIGN_NAME=bic_policy SYNTH_HIERARCHICAL=1``, slow corner before placement) on an earlier
+tree whose timing left the reset paths out had 53,708 cells and 7,675 flops. Its worst
+setup slack was +1,246.4 ps, on the path from the configuration input through the promotion
+gate to ``o_promo_valid``. The candidate table had +1,504.5 ps at its flops and the scanner
++1,706.8 ps. The worst path between flops, read from the same netlist in OpenSTA outside
+the make targets, had +2,251.5 ps in the scanner, and the worst in the candidate table had
++2,442.7 ps, from the registered hint through the page compare.

@@ -95,8 +95,9 @@ Top-level tests
        model, the image check after FLUSH passes, every line reads back, and the longest
        metadata read answer must be at most 256 cycles). The reservation of a set is not
        seen at the ports, so these two tests check completion, responses, data and the DRAM
-       image, and the bound of 2,048 cycles on the reserved page is left to the design's own
-       assertion.
+       image. The bounds on the reserved page, 2,048 cycles after a migration of its set ends
+       and 4,096 cycles after a reservation made while no entry of the set is held by a
+       migration, are left to the design's own assertion.
    * - memory port classes
      - ``cap_zero``, ``cap_unlimited``
    * - errors and rejections
@@ -845,11 +846,11 @@ Every test reads every line back against the model and ends with the ownership c
        AR takes one per cycle. Counter 10 must reach 10 within 30,000 cycles of the first
        read, every page must be hot after FLUSH, and every line then reads back as the model
        has it
-     - 
+     - P21
    * - ``policy_hint_burst_epoch``
      - ``policy_hint_burst`` with ``EPOCH_LEN`` 100,000, the reads all within the first
        epoch
-     - 
+     - P21
    * - ``policy_cross_many``
      - 24 text pages (600 to 646, every other page) preloaded cold as in
        ``policy_hint_burst``, ``THRESH.PROMOTE`` 2 and ``FRAME_LOW_WM`` 64. Every page is
@@ -857,7 +858,7 @@ Every test reads every line back against the model and ends with the ownership c
        and 20 must not move and ``FREE_COUNT(0)`` must stay 64. After ``FRAME_LOW_WM`` is
        written to 0, counter 10 must reach 24 within 30,000 cycles, with the same checks
        after FLUSH
-     - 
+     - P21, P27
    * - ``demote_write_phase``
      - one page demoted at a time (the only count at the threshold of 1), with a write
        placed by the memory port: at the first frame read and 24 cycles into it, at the
@@ -1056,7 +1057,14 @@ Unit tests
      - hits and misses, miss merge, eviction with a refill during the write-back, pin
        limits, commit then FLUSH, INIT, epoch decay, the incompressible mark cleared by a
        write and set by a commit, the cleaning walk with and without traffic, fill and
-       write-back errors, entry validation, random streams with and without the walk
+       write-back errors, entry validation, random streams with and without the walk, and
+       set reservations: the reservation ended in the fatal state (``reserve_fatal``),
+       random streams with write-backs of up to 250 and 3,000 cycles
+       (``reserve_slow_wb_71``, ``reserve_slow_wb_72``), the reserved page found within
+       2,048 cycles of an unpin while newer misses of other sets take every miss register
+       or write-back slot as it frees (``reserve_spare_mshr``, ``reserve_spare_wb``), and
+       the reserved page found behind 125 older requests replayed oldest first, its wait
+       only printed (``reserve_older_waiters``)
    * - hazard table and pipeline
      - same-line order, read sharing, one claim for two writes to one zero page, the drain
        deadlock case, slot abort, fill errors, sequence wrap, memory error records, random
@@ -1191,7 +1199,7 @@ Code between ```ifndef SYNTHESIS`` and its ```endif`` is left out, because it is
 only for simulation to check the design. Every other exclusion is a range of
 lines in ``dv/coverage/exclusions.txt`` with its reason beside it.
 
-The figures of the last ``make coverage`` run are given in the README, under Measured
+The figures of the last ``make coverage`` run are given in Butternut-IMC, section Measured
 results. The points it missed have not been sorted by cause.
 
 Cover points

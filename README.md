@@ -171,10 +171,10 @@ block to its last output line.
 
 `make synth` times every path at the slow corner before placement. The reset port
 drives its loads as an ideal input until placement builds its buffer tree, so its net is
-given the delay and leaf slew of an estimated tree over the whole block, 900 ps and 50 ps
-(`RESET_TREE_DELAY` and `RESET_TREE_SLEW` in `syn/config.mk`), on top of its 625 ps input
-delay. The timing script fails when either figure is missing or no timed path starts at the
-reset port. The microarchitecture gives the estimate.
+given the delay and leaf slew of an estimated tree over the whole block (`RESET_TREE_DELAY`
+and `RESET_TREE_SLEW` in `syn/config.mk`), on top of its 625 ps input delay. The timing
+script fails when either figure is missing or no timed path starts at the reset port. The
+microarchitecture, section Reset timing, gives the estimate.
 
 The synthesis of the whole block (`make synth SYNTH_HIERARCHICAL=1`, stock OpenROAD flow
 for ASAP7 with the slang frontend, `syn/config.mk` and `syn/constraint.sdc`) took 78
@@ -336,18 +336,14 @@ fails and does not fail `make test`.
   pages the model holds cold, because the model does not follow policy migrations.
 - The bounded proof of per-ID order ties the cold read buffer inputs (give-back and late
   allocation) to zero, so they are checked only by simulation assertions.
-- The metadata cache's wait bound for a miss to a set held by migrations (2,048 cycles
-  after an unpin, or 4,096 after a reservation made with no pin in the set) covers only
-  the page that holds the reservation. It holds only while metadata reads and write-backs
-  are answered within 256 cycles and no host request to another page waits for a retry,
-  and the assertion skips every wait in which another page is refused. The figures come
-  from a hand count, not a proof, and the count assumes that an older request's freshly
-  filled entry is not evicted before its replay. A newer request can take the set ahead of
-  older waiters once the reservation ends. The need for keeping the last miss register and
-  write-back slot for the reserved page is shown only by the unit tests `reserve_spare_mshr`
-  and `reserve_spare_wb`. The unit test `reserve_older_waiters` (oldest-first replays) does not
-  reproduce the starvation by older waiters, because the unit testbench cannot give the
-  fourth way's read a longer latency than the others.
+- The wait bound of the reserved page of a metadata set (interface specification,
+  Metadata sets under migration) comes from a hand count, not a proof, and the count
+  assumes that an older request's freshly filled entry is not evicted before its replay.
+  The need for keeping the last miss register and write-back slot for the reserved page is
+  shown only by the unit tests `reserve_spare_mshr` and `reserve_spare_wb`. The unit test
+  `reserve_older_waiters` (oldest-first replays) does not reproduce the starvation by older
+  waiters, because the unit testbench cannot give the fourth way's read a longer latency
+  than the others.
 - The reserved page's wait bound cannot be seen at the ports, so only the metadata cache's
   own assertion checks it. `meta_reserve_fatal` and `meta_reserve_slow_wb` check that every
   request completes, the data and the DRAM image after FLUSH.
