@@ -486,7 +486,8 @@ Ports and structure
        and never replaces an entry. A crossing is ignored only when its page is waiting or
        under its policy promotion, or when 256 pages are waiting.
      - top: ``policy_hint_burst``, ``policy_hint_burst_epoch``, ``policy_cross_many``;
-       policy unit: ``hint_burst_order``, ``many_crossings``, ``burst_dedupe``
+       policy unit: ``hint_burst_order``, ``many_crossings``, ``burst_dedupe``,
+       ``hint_every_cycle``
    * - P22
      - Eight pages of one metadata set keep its ways pinned by zero-page fills, and the
        set is reserved for a refused page. A write-back error puts the block in the fatal

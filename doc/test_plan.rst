@@ -1082,9 +1082,11 @@ Unit tests
        block rules, bank conflicts, reset, input rate per corpus and on a sequence every 5
        or 6 bytes, size against liblz4
    * - policy
-     - candidate table against an exact model, one crossing per cycle, a full table, crossing order,
-       watermarks of the scanner, line decoding and wrap, offers withheld while each gate
-       is closed, a waiting scan read at cap zero, reset
+     - candidate table against an exact model, both with idle cycles between hints and with
+       a hint on every cycle while the engine takes and ends promotions at random, one
+       crossing per cycle, a full table, crossing order, watermarks of the scanner, line
+       decoding and wrap, offers withheld while each gate is closed, a waiting scan read at
+       cap zero, reset
    * - migration copy unit
      - frame and extent data and addresses against the lines and staging data driven,
        promotions interleaved by block, failed jobs of 0 to 15 lines and fetch errors, B in

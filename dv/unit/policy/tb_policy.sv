@@ -595,6 +595,175 @@ module tb_policy;
     result("hint_burst_order", errors);
   endtask
 
+  // a hint on every cycle against the exact model, with the engine at random timing and the
+  // gate closed now and then. Pages often come back within three cycles of their last hint
+  // or their done.
+  task automatic test_hint_every_cycle();
+    int errors;
+    int pool[$];
+    int recent_hints[$];
+    done_t recent_dones[$];
+    done_t dones[$];
+    longint crossed_at[$];
+    string page_log[int][$];
+    int taken;
+    int peak;
+    int again;
+    bit diverged;
+    longint now;
+    errors = 0;
+    base_config();
+    clear_all();
+    cfg.promote_thresh = 6'd30;
+    m_thresh = 30;
+    auto_done = 0;
+    done_valid = 1'b0;
+    promo_ready_pct = 70;
+    for (int i = 0; i < 224; i++) pool.push_back(60000 + 3 * i);
+    taken = 0;
+    peak = 0;
+    again = 0;
+    diverged = 0;
+
+    for (now = 0; now < 8000; now++) begin
+      int page;
+      int count;
+      int choice;
+      int done_page_model;
+      tier_e tier;
+
+      // gate closed for the first 1,200 cycles, then 150 of every 800
+      frame_free = (now < 1200 || (now % 800 >= 600 && now % 800 < 750)) ? 40 : 1000;
+
+      // page, count and tier
+      while (recent_dones.size() > 0 && recent_dones[0].due < now - 3) begin
+        void'(recent_dones.pop_front());
+      end
+      choice = $urandom_range(99);
+      if (choice < 15 && recent_dones.size() > 0) begin
+        page  = recent_dones[$urandom_range(recent_dones.size()-1)].page;
+        count = 30 + $urandom_range(33);
+      end else if (choice < 30 && recent_hints.size() > 0) begin
+        page  = recent_hints[$urandom_range(recent_hints.size()-1)];
+        count = 1 + $urandom_range(62);
+      end else begin
+        page  = pool[$urandom_range(pool.size()-1)];
+        count = 1 + $urandom_range(62);
+      end
+      choice = $urandom_range(99);
+      tier = (choice < 8) ? TIER_HOT : (choice < 12) ? TIER_ZERO : TIER_COLD;
+      hot_valid = 1'b1;
+      hot_page = PAGE_W'(page);
+      hot_count = HOT_W'(count);
+      hot_tier = tier;
+      recent_hints.push_back(page);
+      if (recent_hints.size() > 3) void'(recent_hints.pop_front());
+
+      // a done waits while its page is hinted, because a crossing in the cycle of its page's
+      // done has no defined outcome
+      done_valid = 1'b0;
+      done_page_model = -1;
+      for (int i = 0; i < dones.size(); i++) begin
+        if (dones[i].due <= now && dones[i].page != page) begin
+          done_valid = 1'b1;
+          done_page = PAGE_W'(dones[i].page);
+          done_ok = 1'($urandom_range(1));
+          done_page_model = dones[i].page;
+          dones.delete(i);
+          break;
+        end
+      end
+
+      // model
+      if (!diverged) begin
+        int kept_before;
+        kept_before = m_cand.size() + m_offered.size();
+        if (tier == TIER_COLD) m_hint(page, count);
+        if (m_cand.size() + m_offered.size() != kept_before) begin
+          crossed_at.push_back(now);
+          foreach (recent_dones[i]) begin
+            if (recent_dones[i].page == page) again++;
+          end
+        end
+        if (done_page_model >= 0) m_done(done_page_model);
+        m_settle();
+        if (m_cand.size() > peak) peak = m_cand.size();
+      end
+      page_log[page].push_back($sformatf("cycle %0d hint count %0d %s", now, count, tier.name()));
+      if (done_page_model >= 0) begin
+        recent_dones.push_back('{now, done_page_model});
+        page_log[done_page_model].push_back($sformatf("cycle %0d done", now));
+      end
+
+      step();
+
+      // offers taken at this edge
+      while (taken < seen_offers.size()) begin
+        int offered;
+        offered = seen_offers[taken];
+        page_log[offered].push_back($sformatf("cycle %0d taken as offer %0d", now, taken));
+        if (!diverged && (taken >= m_offered.size() || offered != m_offered[taken])) begin
+          $display("ERROR every cycle offer %0d at cycle %0d page %0d, model %0d", taken, now,
+                   offered, (taken < m_offered.size()) ? m_offered[taken] : -1);
+          if (taken < m_offered.size()) begin
+            $display("- model page %0d kept at cycle %0d", m_offered[taken], crossed_at[taken]);
+            foreach (page_log[m_offered[taken]][i]) begin
+              $display("- page %0d %s", m_offered[taken], page_log[m_offered[taken]][i]);
+            end
+          end
+          foreach (page_log[offered][i]) $display("- page %0d %s", offered, page_log[offered][i]);
+          errors++;
+          diverged = 1;
+        end
+        dones.push_back('{now + 1 + $urandom_range(40), offered});
+        taken++;
+      end
+    end
+
+    // drain with the gate open and the engine always ready
+    hot_valid = 1'b0;
+    frame_free = 1000;
+    promo_ready_pct = 100;
+    m_settle();
+    for (int i = 0; i < 5000; i++) begin
+      done_valid = 1'b0;
+      if (dones.size() > 0 && dones[0].due <= now) begin
+        done_valid = 1'b1;
+        done_page = PAGE_W'(dones[0].page);
+        done_ok = 1'($urandom_range(1));
+        if (!diverged) m_done(dones[0].page);
+        void'(dones.pop_front());
+      end
+      step();
+      now++;
+      while (taken < seen_offers.size()) begin
+        dones.push_back('{now + 1 + $urandom_range(40), seen_offers[taken]});
+        taken++;
+      end
+      if (dones.size() == 0 && !promo_valid && idle && (diverged || m_in_flight.num() == 0 &&
+          m_cand.size() == 0 && taken == m_offered.size())) begin
+        break;
+      end
+    end
+    done_valid = 1'b0;
+    step(SETTLE);
+    if (!diverged) errors += compare_table("every cycle end");
+    if (dones.size() != 0 || promo_valid || !idle || dut.u_cand.fill_r != 0) begin
+      $display("ERROR every cycle did not drain");
+      errors++;
+    end
+
+    // deep table and quick returns reached
+    $display("- every cycle %0d crossings kept, %0d waiting at most, %0d soon after a done",
+             crossed_at.size(), peak, again);
+    if (!diverged && (crossed_at.size() < 1000 || peak < 150 || again < 20)) begin
+      $display("ERROR every cycle stimulus too weak");
+      errors++;
+    end
+    promo_ready_pct = 100;
+    result("hint_every_cycle", errors);
+  endtask
+
   task automatic test_gate();
     int errors;
     errors = 0;
@@ -1272,6 +1441,7 @@ module tb_policy;
     test_exact_random();
     test_burst();
     test_hint_burst();
+    test_hint_every_cycle();
     base_config();
     test_scan_decode();
     test_scan_watermarks();
