@@ -437,8 +437,9 @@ Ports and structure
        the matches over the two ports by trying the eight assignments in a fixed order, and chooses
        the context a cycle ahead.
      - decompressor unit: every test, with the window planner's bank assertion;
-       ``make synth`` of the decompressor alone (+779.7 ps at the planner, +641.5 ps for the
-       unit) and of the whole block (+633.9 ps at the decompressor, +500.8 ps for the block)
+       ``make synth`` of the decompressor alone on an earlier tree (+779.7 ps at the planner,
+       +641.5 ps for the unit) and of the whole block (+517.7 ps at the decompressor,
+       +462.4 ps for the block)
    * - P19
      - Three migrations pin three ways of a set while host requests to sixteen other pages of
        the set keep missing. A refused miss is retried only after an unpin, fill or
