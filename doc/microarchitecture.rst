@@ -978,7 +978,7 @@ until the die edge holds no more than about 8 port bits per micron, the density 
 register block routed. At 40 % the 7,544 port bits of the memory port did not fit on the
 die edge, and the copy unit (2,463 port bits on 3,295 cells) failed global routing with
 3,559 overflows around its pins and macros. A unit whose area is mostly macros is laid out
-at 20 %, at which the copy unit routed.
+at 20 %.
 
 The table gives the layouts with the cells, port bits and area (macros included) of the
 flow's synthesis of each module alone.
