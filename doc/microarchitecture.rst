@@ -965,7 +965,10 @@ the layout, and hold is repaired with 30 ps to spare, because routing took up to
 slack from a layout repaired with 10 ps. Hold repair after CTS may insert buffers up to half
 the instance count of a layout (``syn/pre_cts.tcl``), instead of the flow's 20 %, because
 the write-data pins of the macros hold for 50 ps and a layout whose area is mostly macros
-has few instances.
+has few instances. The platform keeps the library's hold buffer ``HB4xp67`` (about 34 ps at BC,
+against 13 ps for ``BUFx2`` in about 1.4 times the area) out of every step. The same script
+opens it to the repair after CTS, which picks the buffer of most delay per area, so such a
+pin takes one or two buffers instead of about four.
 
 Every layout gives its inputs a minimum delay of 30 ps and checks its outputs against the
 reference edge itself. An input changes no earlier than a flop of the neighbouring layout
@@ -1179,10 +1182,10 @@ flow's synthesis of each module alone.
      - 792
      - 40
    * - ``bic_hazard_table``
-     - ``ENTRIES=32``
-     - 35,745
-     - 492
-     - 4,740
+     - ``ENTRIES=16``
+     - 13,289
+     - 385
+     - 1,788
      - 40
    * - ``bic_meta_store``
      - ``SETS=256``
@@ -1202,10 +1205,11 @@ the size in the block, so they can be laid out at a reduced count. The cells are
 ``make synth`` of the module alone with ``SYNTH_HIERARCHICAL=1``, at the default and at the
 reduced count, and differ by up to 4 % from the cells given elsewhere in this section.
 The candidate table's default figure is that of its instance in the synthesis of the policy
-unit. The
-RAM wrappers place a RAM below 4,096 bits in flops, which limits how far a count can
-usefully be reduced. At 32 entries the two field copies of the hazard table are flops (about
-8,650 cells each), and below 256 sets the tag RAMs of the metadata store would be flops too.
+unit, and the hazard table's reduced figure that of the flow's synthesis in its ``make pnr``
+run. The RAM wrappers place a RAM below 4,096 bits in flops, which limits how far a count
+can usefully be reduced. At 32 entries and below the two field copies of the hazard table
+are flops, and below 256 sets the tag RAMs of the metadata store would be flops too (at 128
+sets the layout had 56,815 instances).
 
 .. list-table::
    :header-rows: 1
@@ -1220,8 +1224,8 @@ usefully be reduced. At 32 entries the two field copies of the hazard table are 
      - host port
      - ``ENTRIES`` (128)
      - 72,770
-     - 32
-     - 35,745
+     - 16
+     - 13,289
    * - ``bic_meta_store``
      - metadata cache
      - ``SETS`` (512)
