@@ -25,8 +25,8 @@ paths included with an estimated reset tree, and its netlist passes the gate-lev
    +--+---------+-----------+-------+-+            +-----+------+
       |         |           |       | claims, ops        | offers
       |  +------v-------+   |       +--------------+-----v--------+   +-----------+
-      | |bic_meta_cache|   |                      | bic_migrate  |<->| bic_alloc |
-      | | 2048 x 4-way |   | host jobs            | eight slots  |   | 6 pools   |
+      |  |bic_meta_cache|   |                      | bic_migrate  |<->| bic_alloc |
+      |  | 2048 x 4-way |   | host jobs            | eight slots  |   | 6 pools   |
       |  +------+-------+   |      promotion jobs  +--+--------+--+   +-----+-----+
       |         |        +--v-----------+<------------+        |            |
       |         |        | bic_lz4_dec  |----lines--->+--------v-----+      |
@@ -210,9 +210,10 @@ the promotion fetch they ran without `syn/pre_cts.tcl`. The first two runs of th
 the first runs of the register block, migration engine, memory port and the compressor's
 block buffer also had 10 ps of hold margin. `syn/pre_cts.tcl` as it stands, which opens the
 library's hold buffer `HB4xp67` to hold repair, was used by the host write engine and by the
-last runs of the copy unit, the cold read path and the metadata store; those three also had
-an incremental global route that routed the nets again in full where it stopped on
-congestion, which did not help and is not in `syn/config.mk`. Every other run had the
+last runs of the copy unit, the cold read path and the metadata store. These four runs also
+had a global routing hook that is not in `syn/config.mk`: where an incremental route after
+the repairs stopped on congestion, it routed the nets again in full. It acted only in the
+copy unit's and cold read path's runs, and did not get either through. Every other run had the
 hold buffer limit of `syn/pre_cts.tcl` without that buffer, or no `syn/pre_cts.tcl` where
 said. The detailed router's memory grows with the wire it has routed, past 14 GB within
 the first pass for the metadata store at 256 sets, so the largest rows were routed one
