@@ -162,7 +162,7 @@ Debian's `ccache` and rumur from Debian's `rumur`.
 | branch coverage of `rtl/`, top-level tests | at least 90% | 97.4% (95.1% to 100% per folder) | `make coverage` |
 | cover points of the test plan, top-level tests | every bin of a required point hit | 16 of 16 required points, 95 of 95 bins; 16 reported points with 41 of 45 bins | `make coverage` |
 | bounded proofs, allocator to 16 cycles and per-ID order to 9, and the same properties in Verilator | pass | 4 of 4 tasks pass (the allocator proof took 623 s of its 1,800 s limit on a loaded machine), 6 of 6 Verilator runs pass | `make formal` |
-| `.ci/run` on a clean clone, 8 cores, empty HOME | aim of 30 minutes | 26 minutes 9 seconds on a machine shared with two layouts (560 passed, 1 failed, the listed `perf_hot_large`) | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores, empty HOME | aim of 30 minutes | 13 minutes 6 seconds (560 passed, 1 failed, the listed `perf_hot_large`; mutants 34 run, 33 killed, M36 waived; coverage 96.5% lines, 97.4% branches; formal 4 of 4) | `.ci/run` |
 
 The cold read latency counts from the AR handshake to the first R beat. The steady
 decompressor rate counts the 960 bytes of lines 2 to 16 of a block over the cycles from its
