@@ -97,9 +97,12 @@ module bic_host_cold
     record_in.line_hi = i_req_line_hi;
   end
 
+  // the read enable follows the host's read address handshake in the same cycle, so only the
+  // write side is captured
   bic_ram_1r1w #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(READ_TAGS)
+      .WIDTH       ($bits(record_t)),
+      .DEPTH       (READ_TAGS),
+      .FALL_CAPTURE(RAM_CAPTURE_WRITE)
   ) u_records (
       .i_clk  (i_clk),
       .i_re   (tag_pop),
@@ -320,8 +323,9 @@ module bic_host_cold
   end
 
   bic_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(QUEUE_DEPTH)
+      .WIDTH       ($bits(entry_t)),
+      .DEPTH       (QUEUE_DEPTH),
+      .FALL_CAPTURE(RAM_CAPTURE_ALL)
   ) u_queue (
       .i_clk  (i_clk),
       .i_re   (queue_re),

@@ -175,8 +175,9 @@ module bic_mig_copy_promo
 
   // block buffer
   bic_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RAM_DEPTH)
+      .WIDTH       (DATA_W),
+      .DEPTH       (RAM_DEPTH),
+      .FALL_CAPTURE(RAM_CAPTURE_ALL)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (read),

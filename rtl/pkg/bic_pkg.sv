@@ -436,6 +436,13 @@ package bic_pkg;
   localparam int RAM_1R1W_FIRST = RAM_1P_FIRST + RAM_1P_KINDS;
   localparam int RAM_1R1W_KINDS = 3;
 
+  // RAM wrapper inputs taken on the falling edge of the clock
+  typedef enum logic [1:0] {
+    RAM_CAPTURE_NONE  = 2'd0,
+    RAM_CAPTURE_WRITE = 2'd1,
+    RAM_CAPTURE_ALL   = 2'd2
+  } ram_capture_e;
+
   function automatic int ram_macro_width(input int kind);
     case (kind)
       0: return 256;
