@@ -404,8 +404,9 @@ module bic_host_axi_rd
   assign rd_data = i_rd_info.err ? '0 : i_rd_data;
 
   bic_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RBUF_BEATS)
+      .WIDTH       (DATA_W),
+      .DEPTH       (RBUF_BEATS),
+      .FALL_CAPTURE(RAM_CAPTURE_WRITE)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_re   (issue_ram),

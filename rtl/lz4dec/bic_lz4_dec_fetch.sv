@@ -188,10 +188,12 @@ module bic_lz4_dec_fetch
   assign o_start_info.tag = job_r[start_ptr_r].tag;
   assign o_start_info.urgent = job_r[start_ptr_r].urgent;
 
-  // input beats
+  // input beats; the read side comes late in the cycle from the parser, so only the write side
+  // is captured
   bic_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RAM_DEPTH)
+      .WIDTH       (DATA_W),
+      .DEPTH       (RAM_DEPTH),
+      .FALL_CAPTURE(RAM_CAPTURE_WRITE)
   ) u_input (
       .i_clk  (i_clk),
       .i_re   (i_ram_re),

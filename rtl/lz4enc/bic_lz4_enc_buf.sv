@@ -38,8 +38,9 @@ module bic_lz4_enc_buf
     end
 
     bic_ram_1r1w #(
-        .WIDTH(HALF_DATA_W),
-        .DEPTH(ROWS)
+        .WIDTH       (HALF_DATA_W),
+        .DEPTH       (ROWS),
+        .FALL_CAPTURE(RAM_CAPTURE_ALL)
     ) u_low (
         .i_clk  (i_clk),
         .i_re   (i_re[p]),
@@ -52,8 +53,9 @@ module bic_lz4_enc_buf
     );
 
     bic_ram_1r1w #(
-        .WIDTH(HALF_DATA_W),
-        .DEPTH(ROWS)
+        .WIDTH       (HALF_DATA_W),
+        .DEPTH       (ROWS),
+        .FALL_CAPTURE(RAM_CAPTURE_ALL)
     ) u_high (
         .i_clk  (i_clk),
         .i_re   (i_re[p]),

@@ -66,8 +66,9 @@ module bic_lz4_enc_stage
   assign read_addr = RAM_ADDR_W'(i_read_slot * STAGE_LINES) + RAM_ADDR_W'(i_read_line);
 
   bic_ram_1r1w #(
-      .WIDTH(DATA_W),
-      .DEPTH(RAM_DEPTH)
+      .WIDTH       (DATA_W),
+      .DEPTH       (RAM_DEPTH),
+      .FALL_CAPTURE(RAM_CAPTURE_ALL)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (i_read_valid),

@@ -480,9 +480,8 @@ class Bench {
     }
   }
 
+  // inputs change before the falling edge, at which some RAM wrappers take them
   void tick() {
-    top_->i_clk = 0;
-    top_->eval();
     if (top_->i_rst_n) {
       drive_jobs();
       drive_memory();
@@ -495,6 +494,8 @@ class Bench {
       top_->i_credit = 0;
       top_->i_promo_urgent = 0;
     }
+    top_->eval();
+    top_->i_clk = 0;
     top_->eval();
     reset_cycles_ = top_->i_rst_n ? 0 : reset_cycles_ + 1;
     if (reset_cycles_ > 1 && (top_->o_host_job_ready || top_->o_promo_job_ready || top_->o_rd_req_valid ||

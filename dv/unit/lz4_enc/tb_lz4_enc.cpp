@@ -256,13 +256,14 @@ class Bench {
     reset(3);
   }
 
+  // inputs change before the falling edge, at which some RAM wrappers take them
   void cycle() {
     drive();
     top_->eval();
+    top_->i_clk = 0;
+    top_->eval();
     sample();
     top_->i_clk = 1;
-    top_->eval();
-    top_->i_clk = 0;
     top_->eval();
     cycles_++;
     context_->timeInc(1);
