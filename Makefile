@@ -153,20 +153,25 @@ PNR_TABLE := syn/pnr_units.txt
 PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_TABLE))
 PNR_DIR := $(abspath $(BUILD)/pnr)
 
+# Layouts run PNR_JOBS at a time, each with the flow's own thread count (NUM_CORES, every
+# core by default). The detailed router of a layout past PNR_ALONE_CELLS cells took 9 to
+# 17 GB, so such layouts take turns in detailed routing.
+PNR_JOBS ?= 3
+PNR_ALONE_CELLS ?= 20000
+PNR_ROWS := $(addprefix pnr-row-,$(PNR_UNITS))
+
+.PHONY: $(PNR_ROWS)
+
 # every unit is laid out even when one fails, then the report fails on any miss
 pnr: flow-home
 	status=0; \
-	for unit in $(PNR_UNITS); do \
-	  row=$$(awk -v unit=$$unit '$$1 == unit' $(PNR_TABLE)); \
-	  if [[ -z $$row ]]; then echo "pnr: no row for $$unit in $(PNR_TABLE)"; status=1; continue; fi; \
-	  read -r _ module utilization params <<< "$$row"; \
-	  args=(-C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR)/$$unit \
-	    DESIGN_NAME=$$module DESIGN_NICKNAME=$$unit CORE_UTILIZATION=$$utilization \
-	    "VERILOG_TOP_PARAMS=$${params//=/ }"); \
-	  $(MAKE) "$${args[@]}" && \
-	  $(MAKE) "$${args[@]}" run RUN_SCRIPT=$(abspath scripts/pnr_corners.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
-	done; \
-	bash scripts/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) && exit $$status
+	$(MAKE) -k -j$(PNR_JOBS) $(PNR_ROWS) || status=1; \
+	bash scripts/pnr_report.sh $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+$(PNR_ROWS): pnr-row-%: flow-home
+	bash scripts/pnr_row.sh $* $(PNR_TABLE) $(PNR_DIR) $(abspath syn/config.mk) \
+	  $(abspath scripts/pnr_corners.tcl) $(PNR_ALONE_CELLS)
 
 flow-home:
 	@if [ ! -d "$(FLOW_HOME)/platforms/asap7" ]; then \

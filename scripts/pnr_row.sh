@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# one layout of syn/pnr_units.txt through the flow and the corner timing, its output in a log
+set -euo pipefail
+
+unit=$1
+table=$2
+root=$3
+config=$4
+corners=$5
+alone_cells=$6
+
+row=$(awk -v unit="$unit" '$1 == unit' "$table")
+if [[ -z $row ]]; then
+  echo "pnr: no row for $unit in $table"
+  exit 1
+fi
+read -r _ module utilization params <<< "$row"
+
+args=(-C "$FLOW_HOME" "DESIGN_CONFIG=$config" "WORK_HOME=$root/$unit" "DESIGN_NAME=$module"
+  "DESIGN_NICKNAME=$unit" "CORE_UTILIZATION=$utilization" "VERILOG_TOP_PARAMS=${params//=/ }")
+log=$root/$unit.log
+mkdir -p "$root"
+echo "pnr: $unit started, log $log"
+
+# The flow is a make of its own, so it gets none of this make's job slots.
+flow() {
+  env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make "${args[@]}" "$@" >> "$log" 2>&1
+}
+
+status=0
+: > "$log"
+if flow grt; then
+  # a large layout takes the route lock, so that one such detailed route runs at a time
+  stat=$root/$unit/reports/asap7/$unit/base/synth_stat.txt
+  cells=$(awk '$NF == "cells" { print $1; exit }' "$stat")
+  if [[ ! $cells =~ ^[0-9]+$ ]]; then
+    echo "pnr: $unit: no cell count in $stat" >> "$log"
+    status=1
+  elif ((cells > alone_cells)); then
+    echo "pnr: $unit: $cells cells, waiting for the route lock" >> "$log"
+    exec {lock}> "$root/route.lock"
+    flock "$lock"
+    flow || status=1
+    flock -u "$lock"
+  else
+    flow || status=1
+  fi
+else
+  status=1
+fi
+if ((status == 0)); then
+  flow run "RUN_SCRIPT=$corners" RUN_LOG_NAME_STEM=6_corners || status=1
+fi
+
+if ((status == 0)); then
+  echo "pnr: $unit finished"
+else
+  echo "pnr: $unit failed, see $log"
+fi
+exit "$status"
