@@ -14,10 +14,26 @@ if [[ -z $row ]]; then
   echo "pnr: no row for $unit in $table"
   exit 1
 fi
-read -r _ module utilization params <<< "$row"
+read -r _ module utilization tokens <<< "$row"
+
+# A shell row lays out the logic of a parent module around its children, and every module
+# with a row of its own is a black box whose pins become ports of the shell.
+params=()
+shell=0
+for token in $tokens; do
+  if [[ $token == shell ]]; then
+    shell=1
+  else
+    params+=("${token/=/ }")
+  fi
+done
 
 args=(-C "$FLOW_HOME" "DESIGN_CONFIG=$config" "WORK_HOME=$root/$unit" "DESIGN_NAME=$module"
-  "DESIGN_NICKNAME=$unit" "CORE_UTILIZATION=$utilization" "VERILOG_TOP_PARAMS=${params//=/ }")
+  "DESIGN_NICKNAME=$unit" "CORE_UTILIZATION=$utilization" "VERILOG_TOP_PARAMS=${params[*]}")
+if ((shell)); then
+  children=$(awk -v module="$module" '!/^#/ && NF && $2 != module { print $2 }' "$table" | sort -u | paste -sd ' ')
+  args+=("SYNTH_BLACKBOXES=$children" "SYNTH_CANONICALIZE_TCL=$(dirname "$config")/shell.tcl")
+fi
 log=$root/$unit.log
 mkdir -p "$root"
 echo "pnr: $unit started, log $log"

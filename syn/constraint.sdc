@@ -16,11 +16,13 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 # that drive and capture them in the neighbouring unit sit at the leaves of the same clock
 # tree. Against the bare clock edge, an input that goes straight to a flop or macro pin
 # misses hold by the whole insertion delay of the tree once it is built. Before CTS the
-# clock is ideal and the ports see the edge.
+# clock is ideal and the ports see the edge. A shell with no flop of its own has paths only
+# from port to port, so its ports are timed from the edge, and the insertion delay of the
+# neighbouring units adds to launch and capture alike.
 set reference {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
-    set reference $pin
+    set reference [list -reference_pin $pin]
     break
   }
 }
@@ -28,7 +30,7 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # every port but the clock, reset included, is timed as data
 set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
 
-set_input_delay -clock core_clock -reference_pin $reference -max $input_delay_max $data_inputs
-set_input_delay -clock core_clock -reference_pin $reference -min $input_delay_min $data_inputs
-set_output_delay -clock core_clock -reference_pin $reference -max $output_delay_max [all_outputs]
-set_output_delay -clock core_clock -reference_pin $reference -min $output_delay_min [all_outputs]
+set_input_delay -clock core_clock {*}$reference -max $input_delay_max $data_inputs
+set_input_delay -clock core_clock {*}$reference -min $input_delay_min $data_inputs
+set_output_delay -clock core_clock {*}$reference -max $output_delay_max [all_outputs]
+set_output_delay -clock core_clock {*}$reference -min $output_delay_min [all_outputs]
