@@ -155,9 +155,10 @@ PNR_DIR := $(abspath $(BUILD)/pnr)
 
 # Layouts run PNR_JOBS at a time, each with the flow's own thread count (NUM_CORES, every
 # core by default). The detailed router of a layout past PNR_ALONE_CELLS cells took 9 to
-# 17 GB, so such layouts take turns in detailed routing.
+# 17 GB, so at most PNR_ROUTE_SLOTS such layouts route at once.
 PNR_JOBS ?= 3
 PNR_ALONE_CELLS ?= 20000
+PNR_ROUTE_SLOTS ?= 1
 PNR_ROWS := $(addprefix pnr-row-,$(PNR_UNITS))
 
 .PHONY: $(PNR_ROWS)
@@ -171,7 +172,7 @@ pnr: flow-home
 
 $(PNR_ROWS): pnr-row-%: flow-home
 	bash scripts/pnr_row.sh $* $(PNR_TABLE) $(PNR_DIR) $(abspath syn/config.mk) \
-	  $(abspath scripts/pnr_corners.tcl) $(PNR_ALONE_CELLS)
+	  $(abspath scripts/pnr_corners.tcl) $(PNR_ALONE_CELLS) $(PNR_ROUTE_SLOTS)
 
 flow-home:
 	@if [ ! -d "$(FLOW_HOME)/platforms/asap7" ]; then \

@@ -8,6 +8,7 @@ root=$3
 config=$4
 corners=$5
 alone_cells=$6
+route_slots=$7
 
 row=$(awk -v unit="$unit" '$1 == unit' "$table")
 if [[ -z $row ]]; then
@@ -49,19 +50,33 @@ flow() {
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make "${args[@]}" "$@" >> "$log" 2>&1
 }
 
+# one of route_slots lock files, held until released
+route_lock() {
+  local slot
+  while true; do
+    for ((slot = 1; slot <= route_slots; slot++)); do
+      exec {lock}> "$root/route$slot.lock"
+      if flock -n "$lock"; then
+        return
+      fi
+      exec {lock}>&-
+    done
+    sleep 20
+  done
+}
+
 status=0
 : > "$log"
 if flow grt; then
-  # a large layout takes the route lock, so that one such detailed route runs at a time
+  # a large layout takes a route slot, so that few such detailed routes run at once
   stat=$root/$unit/reports/asap7/$unit/base/synth_stat.txt
   cells=$(awk '$NF == "cells" { print $1; exit }' "$stat")
   if [[ ! $cells =~ ^[0-9]+$ ]]; then
     echo "pnr: $unit: no cell count in $stat" >> "$log"
     status=1
   elif ((cells > alone_cells)); then
-    echo "pnr: $unit: $cells cells, waiting for the route lock" >> "$log"
-    exec {lock}> "$root/route.lock"
-    flock "$lock"
+    echo "pnr: $unit: $cells cells, waiting for a route slot" >> "$log"
+    route_lock
     flow || status=1
     flock -u "$lock"
   else
