@@ -2,7 +2,8 @@ module bic_ram_1p
   import bic_pkg::*;
 #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 256
+    parameter int DEPTH = 256,
+    parameter ram_capture_e FALL_CAPTURE = RAM_CAPTURE_NONE
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -24,16 +25,48 @@ module bic_ram_1p
 `endif
   localparam bit USE_MACRO = MACRO_VIEW && (WIDTH * DEPTH > RAM_MACRO_MIN_BITS);
 
+  // inputs as the RAM sees them
+  logic                  ram_en;
+  logic                  ram_we;
+  logic [ADDR_WIDTH-1:0] ram_addr;
+  logic [     WIDTH-1:0] ram_wdata;
+
+  // The one port is captured whole on the falling edge where it comes straight from the ports
+  // of a layout, as in bic_ram_1r1w.
+  if (FALL_CAPTURE != RAM_CAPTURE_NONE) begin : g_capture
+    logic                  en_r;
+    logic                  we_r;
+    logic [ADDR_WIDTH-1:0] addr_r;
+    logic [     WIDTH-1:0] wdata_r;
+
+    always_ff @(negedge i_clk) begin
+      en_r    <= i_en;
+      we_r    <= i_we;
+      addr_r  <= i_addr;
+      wdata_r <= i_wdata;
+    end
+
+    assign ram_en    = en_r;
+    assign ram_we    = we_r;
+    assign ram_addr  = addr_r;
+    assign ram_wdata = wdata_r;
+  end else begin : g_direct
+    assign ram_en    = i_en;
+    assign ram_we    = i_we;
+    assign ram_addr  = i_addr;
+    assign ram_wdata = i_wdata;
+  end
+
   if (!USE_MACRO) begin : g_flop
     logic [WIDTH-1:0] memory_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          memory_r[i_addr] <= i_wdata;
+      if (ram_en) begin
+        if (ram_we) begin
+          memory_r[ram_addr] <= ram_wdata;
         end else begin
-          rdata_r <= memory_r[i_addr];
+          rdata_r <= memory_r[ram_addr];
         end
       end
     end
@@ -59,18 +92,18 @@ module bic_ram_1p
 
     // address split
     if (ADDR_WIDTH > TILE_ADDR_WIDTH) begin : g_rows
-      assign tile_addr = i_addr[TILE_ADDR_WIDTH-1:0];
-      assign row = ROW_WIDTH'(i_addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH]);
+      assign tile_addr = ram_addr[TILE_ADDR_WIDTH-1:0];
+      assign row = ROW_WIDTH'(ram_addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH]);
     end else begin : g_one_row
-      assign tile_addr = TILE_ADDR_WIDTH'(i_addr);
+      assign tile_addr = TILE_ADDR_WIDTH'(ram_addr);
       assign row = '0;
     end
 
-    assign wdata_pad = PAD_WIDTH'(i_wdata);
+    assign wdata_pad = PAD_WIDTH'(ram_wdata);
 
     // the row of the last read selects the output, so it holds like the macros do
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
+      if (ram_en && !ram_we) begin
         read_row_r <= row;
       end
     end
@@ -80,7 +113,7 @@ module bic_ram_1p
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic enable;
-      assign enable = i_en && (row == ROW_WIDTH'(r));
+      assign enable = ram_en && (row == ROW_WIDTH'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         logic [TILE_WIDTH-1:0] tile_wdata;
@@ -94,7 +127,7 @@ module bic_ram_1p
             fakeram7_256x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -104,7 +137,7 @@ module bic_ram_1p
             fakeram7_64x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -114,7 +147,7 @@ module bic_ram_1p
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -124,7 +157,7 @@ module bic_ram_1p
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -134,7 +167,7 @@ module bic_ram_1p
             fakeram7_256x32 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -144,7 +177,7 @@ module bic_ram_1p
             fakeram7_256x34 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -154,7 +187,7 @@ module bic_ram_1p
             fakeram7_64x21 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -164,7 +197,7 @@ module bic_ram_1p
             fakeram7_64x25 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -174,7 +207,7 @@ module bic_ram_1p
             fakeram7_64x28 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -184,7 +217,7 @@ module bic_ram_1p
             fakeram_256x128 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -194,7 +227,7 @@ module bic_ram_1p
             fakeram_256x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -204,7 +237,7 @@ module bic_ram_1p
             fakeram_512x8 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -214,7 +247,7 @@ module bic_ram_1p
             fakeram_32x46 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -224,7 +257,7 @@ module bic_ram_1p
             fakeram_64x20 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -235,7 +268,7 @@ module bic_ram_1p
             fakeram_64x22 u_macro (
                 .clk    (i_clk),
                 .ce_in  (enable),
-                .we_in  (i_we),
+                .we_in  (ram_we),
                 .addr_in(tile_addr),
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
@@ -263,6 +296,13 @@ module bic_ram_1p
 
   assert property (@(posedge i_clk) checking_r && i_en |-> {1'b0, i_addr} < ADDR_LIMIT)
   else $error("bic_ram_1p: address beyond depth");
+
+  // a captured input that changes after the falling edge would reach the RAM a cycle late
+  if (FALL_CAPTURE != RAM_CAPTURE_NONE) begin : g_check_capture
+    assert property (@(posedge i_clk) checking_r |-> ram_en == i_en &&
+        (!i_en || (ram_we == i_we && ram_addr == i_addr && (!i_we || ram_wdata == i_wdata))))
+    else $error("bic_ram_1p: input changed after the falling edge");
+  end
 `endif
 
 endmodule

@@ -65,8 +65,9 @@ module bic_meta_store
     assign enable = i_s1_read || write;
 
     bic_ram_1p #(
-        .WIDTH(TAG_WORD_W),
-        .DEPTH(SETS)
+        .WIDTH       (TAG_WORD_W),
+        .DEPTH       (SETS),
+        .FALL_CAPTURE(RAM_CAPTURE_ALL)
     ) u_tag (
         .i_clk  (i_clk),
         .i_en   (enable),
@@ -101,8 +102,9 @@ module bic_meta_store
     assign enable = i_s2_read || i_entry_write[w];
 
     bic_ram_1p #(
-        .WIDTH(ENTRY_W),
-        .DEPTH(SETS)
+        .WIDTH       (ENTRY_W),
+        .DEPTH       (SETS),
+        .FALL_CAPTURE(RAM_CAPTURE_ALL)
     ) u_entry (
         .i_clk  (i_clk),
         .i_en   (enable),
