@@ -707,9 +707,11 @@ module tb_meta_cache;
     end
   endfunction
 
-  // Checks and drives run once per cycle at the falling edge, in one process. Test sequences
-  // act a quarter period after the rising edge, so the two never meet in one time step.
-  always @(negedge clk) begin
+  // Checks and drives run once per cycle just before the falling edge, in one process, because
+  // the store's RAMs take the request on that edge. Test sequences act a quarter period after
+  // the rising edge, so the two never meet in one time step.
+  always @(posedge clk) begin
+    #0.9;
     cycle++;
     cycle_body();
     #0.2;
