@@ -124,6 +124,10 @@ module bic_lz4_dec_runq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push != '0 |-> o_space)
   else $error("bic_lz4_dec_runq: push without space");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(i_push) <= RUNS && 32'(i_pop) <= RUNS)
+  else $error("bic_lz4_dec_runq: more than RUNS pushes or pops");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) COUNT_W'(i_pop) <= count_r)
   else $error("bic_lz4_dec_runq: pop of more runs than held");
 
