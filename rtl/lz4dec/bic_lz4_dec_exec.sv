@@ -37,8 +37,12 @@ module bic_lz4_dec_exec
   logic [WIN_BYTES-1:0][LANE_W-1:0] source_nxt;
   logic [WIN_BYTES-1:0] port_nxt;
   logic [WIN_BYTES-1:0][OWNER_W-1:0] owner_nxt;
+  logic [WIN_BYTES-1:0] covered;
+  logic [RUNS-1:0][WIN_BYTES-1:0][7:0] literal;
   logic [PORTS-1:0] port_used;
   logic [RUNS-1:0][OUT_POS_W-1:0] run_base;
+  logic [RUNS-1:0][HIST_ROW_W-1:0] run_row;
+  logic [RUNS-1:0][HIST_ROW_W-1:0] run_row_next;
   logic [RUNS-1:0] run_port;
   logic [PORTS-1:0][BANKS-1:0][HIST_ADDR_W-1:0] read_addr;
 
@@ -60,54 +64,83 @@ module bic_lz4_dec_exec
 
   logic [PORTS-1:0][BANKS-1:0][WORD_ROWS-1:0][7:0] hist_word;
   logic [PORTS-1:0][BANKS-1:0][7:0] hist_data;
+  logic [BANKS-1:0][7:0] recent;
   logic [WIN_BYTES-1:0][7:0] direct;
+  logic [RUNS-1:0][WIN_BYTES-1:0][LANE_W-1:0] copy_step;
   logic [WIN_BYTES-1:0][7:0] lanes;
   logic [BANKS-1:0] write_enable;
   logic [BANKS-1:0][HIST_ADDR_W-1:0] write_addr;
   logic [BANKS-1:0][7:0] write_data;
   logic [BANKS-1:0][WORD_ROWS-1:0][7:0] write_mask;
 
-  // lane sources
+  // lane owners, the last run that covers each lane
   always_comb begin
+    covered   = '0;
+    owner_nxt = '0;
+    for (int j = 0; j < WIN_BYTES; j++) begin
+      for (int k = 0; k < RUNS; k++) begin
+        if (i_plan.runs[k].valid && (LANE_W + 1)'(j) >= i_plan.runs[k].start &&
+            (LANE_W + 1)'(j) < i_plan.runs[k].start + i_plan.runs[k].count) begin
+          covered[j]   = 1'b1;
+          owner_nxt[j] = OWNER_W'(k);
+        end
+      end
+    end
+  end
+
+  // literal bytes of each run, rotated onto the lanes
+  always_comb begin
+    logic [LANE_W-1:0] shift;
+    logic [WIN_BYTES-1:0][7:0] rotated;
+    for (int k = 0; k < RUNS; k++) begin
+      shift = i_plan.runs[k].skip - i_plan.runs[k].start[LANE_W-1:0];
+      literal[k] = i_plan.runs[k].data;
+      for (int s = 0; s < LANE_W; s++) begin
+        for (int j = 0; j < WIN_BYTES; j++) begin
+          rotated[j] = literal[k][LANE_W'(j+(1<<s))];
+        end
+        if (shift[s]) begin
+          literal[k] = rotated;
+        end
+      end
+    end
+  end
+
+  // lane sources, from the fields of the owner
+  always_comb begin
+    run_kind_e run_kind;
+    logic [LANE_W:0] start;
+    logic [OFFSET_W-1:0] offset;
     logic [LANE_W-1:0] index;
     logic [LANE_W-1:0] offset_low;
-    logic [  LANE_W:0] rel;
+    logic [LANE_W:0] rel;
     kind_nxt   = '{default: LANE_LIT};
     value_nxt  = '0;
     source_nxt = '0;
     port_nxt   = '0;
-    owner_nxt  = '0;
     for (int j = 0; j < WIN_BYTES; j++) begin
-      for (int k = 0; k < RUNS; k++) begin
-        index = '0;
-        offset_low = '0;
-        rel = '0;
-        if (i_plan.runs[k].valid && (LANE_W + 1)'(j) >= i_plan.runs[k].start &&
-            (LANE_W + 1)'(j) < i_plan.runs[k].start + i_plan.runs[k].count) begin
-          index = LANE_W'((LANE_W + 1)'(j) - i_plan.runs[k].start);
-          offset_low = i_plan.runs[k].offset[LANE_W-1:0];
-          owner_nxt[j] = OWNER_W'(k);
-          if (i_plan.runs[k].kind == RUN_LIT) begin
-            kind_nxt[j]  = LANE_LIT;
-            value_nxt[j] = i_plan.runs[k].data[index+i_plan.runs[k].skip];
-          end else if (i_plan.runs[k].offset >= OFFSET_W'(WIN_BYTES)) begin
-            // long offset, the source is in history or in the last sixteen bytes
-            source_nxt[j] = i_plan.pos[LANE_W-1:0] + LANE_W'(j) - offset_low;
-            port_nxt[j] = i_plan.runs[k].port;
-            kind_nxt[j] = (i_plan.runs[k].offset > OFFSET_W'(j + WIN_BYTES)) ? LANE_HIST :
-                LANE_RECENT;
-          end else begin
-            // short offset, the pattern repeats inside the window
-            rel = i_plan.runs[k].start - (LANE_W + 1)'(offset_low) +
-                (LANE_W + 1)'(WRAP_TABLE[{offset_low, index}]);
-            if (!rel[LANE_W]) begin
-              kind_nxt[j]   = LANE_INTRA;
-              source_nxt[j] = rel[LANE_W-1:0];
-            end else begin
-              kind_nxt[j]   = LANE_RECENT;
-              source_nxt[j] = i_plan.pos[LANE_W-1:0] + rel[LANE_W-1:0];
-            end
-          end
+      run_kind = i_plan.runs[owner_nxt[j]].kind;
+      start = i_plan.runs[owner_nxt[j]].start;
+      offset = i_plan.runs[owner_nxt[j]].offset;
+      index = LANE_W'(j) - start[LANE_W-1:0];
+      offset_low = offset[LANE_W-1:0];
+      rel = start - (LANE_W + 1)'(offset_low) + (LANE_W + 1)'(WRAP_TABLE[{offset_low, index}]);
+      if (covered[j]) begin
+        if (run_kind == RUN_LIT) begin
+          kind_nxt[j]  = LANE_LIT;
+          value_nxt[j] = literal[owner_nxt[j]][j];
+        end else if (offset >= OFFSET_W'(WIN_BYTES)) begin
+          // long offset, the source is in history or in the last sixteen bytes
+          source_nxt[j] = i_plan.pos[LANE_W-1:0] + LANE_W'(j) - offset_low;
+          port_nxt[j]   = i_plan.runs[owner_nxt[j]].port;
+          kind_nxt[j]   = (offset > OFFSET_W'(j + WIN_BYTES)) ? LANE_HIST : LANE_RECENT;
+        end else if (!rel[LANE_W]) begin
+          // short offset, the pattern repeats inside the window
+          kind_nxt[j]   = LANE_INTRA;
+          source_nxt[j] = rel[LANE_W-1:0];
+        end else begin
+          kind_nxt[j]   = LANE_RECENT;
+          source_nxt[j] = i_plan.pos[LANE_W-1:0] + rel[LANE_W-1:0];
         end
       end
     end
@@ -120,6 +153,8 @@ module bic_lz4_dec_exec
     read_addr = '0;
     for (int k = 0; k < RUNS; k++) begin
       run_base[k] = i_plan.pos + OUT_POS_W'(i_plan.runs[k].start) - OUT_POS_W'(i_plan.runs[k].offset);
+      run_row[k] = HIST_ROW_W'(run_base[k][OUT_POS_W-1:LANE_W]);
+      run_row_next[k] = HIST_ROW_W'(run_base[k][OUT_POS_W-1:LANE_W] + 7'd1);
       run_port[k] = i_plan.runs[k].valid && i_plan.runs[k].kind == RUN_MATCH && i_plan.runs[k].hist;
       if (run_port[k]) begin
         port_used[i_plan.runs[k].port] = 1'b1;
@@ -128,8 +163,7 @@ module bic_lz4_dec_exec
     for (int m = 0; m < PORTS; m++) begin
       for (int b = 0; b < BANKS; b++) begin
         for (int k = 0; k < RUNS; k++) begin
-          row = HIST_ROW_W'(run_base[k][OUT_POS_W-1:LANE_W] +
-                            ((LANE_W'(b) < run_base[k][LANE_W-1:0]) ? 7'd1 : 7'd0));
+          row = (LANE_W'(b) < run_base[k][LANE_W-1:0]) ? run_row_next[k] : run_row[k];
           if (run_port[k] && i_plan.runs[k].port == 1'(m) && i_plan.runs[k].banks[b]) begin
             read_addr[m][b] = read_addr[m][b] | {i_plan.ctx, row};
           end
@@ -191,40 +225,45 @@ module bic_lz4_dec_exec
   end
 
   // lanes with a source outside the window
+  assign recent = recent_r[ctx_r];
+
   always_comb begin
     for (int j = 0; j < WIN_BYTES; j++) begin
       unique case (kind_r[j])
         LANE_LIT: direct[j] = value_r[j];
         LANE_HIST: direct[j] = hist_data[port_r[j]][source_r[j]];
-        LANE_RECENT: direct[j] = recent_r[ctx_r][source_r[j]];
+        LANE_RECENT: direct[j] = recent[source_r[j]];
         default: direct[j] = '0;
       endcase
     end
   end
 
-  // resolve run by run, so a lane may copy one that an earlier run wrote
-  for (genvar k = 0; k < RUNS; k++) begin : g_stage
-    logic [WIN_BYTES-1:0][7:0] lanes_in;
-    logic [WIN_BYTES-1:0][7:0] lanes_out;
-
-    if (k == 0) begin : g_first
-      assign lanes_in = direct;
-    end else begin : g_next
-      assign lanes_in = g_stage[k-1].lanes_out;
-    end
-
-    always_comb begin
+  // lane each run copies from, or the lane itself
+  always_comb begin
+    for (int k = 0; k < RUNS; k++) begin
       for (int j = 0; j < WIN_BYTES; j++) begin
         if (kind_r[j] == LANE_INTRA && owner_r[j] == OWNER_W'(k)) begin
-          lanes_out[j] = lanes_in[source_r[j]];
+          copy_step[k][j] = source_r[j];
         end else begin
-          lanes_out[j] = lanes_in[j];
+          copy_step[k][j] = LANE_W'(j);
         end
       end
     end
   end
 
-  assign lanes = g_stage[RUNS-1].lanes_out;
+  // Runs resolve in order, so a lane may copy one that an earlier run wrote. The steps are
+  // followed from the last run back to the first on lane numbers, and each lane then takes
+  // one byte of the direct lanes.
+  always_comb begin
+    logic [LANE_W-1:0] from;
+    for (int j = 0; j < WIN_BYTES; j++) begin
+      from = copy_step[RUNS-1][j];
+      for (int k = RUNS - 2; k >= 0; k--) begin
+        from = copy_step[k][from];
+      end
+      lanes[j] = direct[from];
+    end
+  end
 
   // history and recent bytes
   always_comb begin
